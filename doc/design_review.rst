@@ -1,0 +1,172 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their coverage
+.. ============================================================================
+
+====================
+Design Review Record
+====================
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. Every finding below was fixed in the plan, or in the specification
+where the plan left the behaviour open. The table gives the failing case, its
+severity, the fix and the test or run that covers it. A finding whose unit is
+not part of this release names the rule that is already in the specification
+and is listed as not yet covered.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - 64 channels at 81.84 Msps is exactly 16 channel-samples per clock, and
+       eight swap clocks per 256-clock block cap the lanes at 15.5, so every
+       channel overruns after about 63 ms.
+     - serious
+     - Two context sets per lane and channel-tagged stages make a swap cost
+       no clock. A lane whose channel waits on the interlock takes another.
+     - (see coverage status)
+   * - R2
+     - A lone channel in playback has block n+1 dispatched to another lane
+       before block n is written back, so it runs on stale NCO and code
+       state.
+     - serious
+     - A channel stays in flight until its write-back commits. Lanes never
+       forward context, so the next block is always read from the context
+       store.
+     - (see coverage status)
+   * - R3
+     - A 32-code search with nine or more satellites above threshold
+       overflows an eight-entry candidate queue.
+     - serious
+     - 32-entry candidate queue, dwells run during the search.
+     - Acquisition not in this release
+   * - R4
+     - Capturing fresh data for each dwell after the search costs 81,840
+       clocks or more and misses 3.6 cells per clock.
+     - serious
+     - Verification blocks are captured while the search runs.
+     - Acquisition not in this release
+   * - R5
+     - In pull-in, an unknown secondary-code or bit phase flips the prompt
+       sign between dumps, so four-quadrant discriminators never settle.
+     - serious
+     - Secondary-code sync by rotation matching, two-quadrant discriminators
+       until sync.
+     - (see coverage status)
+   * - R6
+     - A dump just before a tick gives C/N0 and lock fields that depend on
+       whether the lock unit has processed the dump yet.
+     - serious
+     - Dumps and tick latches share one event queue in sample order, and the
+       lock unit takes every event first.
+     - (see coverage status)
+   * - R7
+     - A STOP for a channel whose stream has stopped waits for a dispatch that
+       never comes and blocks the command queue.
+     - serious
+     - Commands apply at the channel's current block boundary, at once when it
+       is not in flight.
+     - (see coverage status)
+   * - R8
+     - A core reset alone restarts the core index while the sample-domain
+       index runs on, so 1PPS fires at the wrong sample.
+     - serious
+     - The sample-domain index restarts on either reset and the core records
+       the offset at the first flagged instant.
+     - (see coverage status)
+   * - R9
+     - A pair with 20 ms pilot integration sums several data symbols of random
+       sign into each data dump.
+     - serious
+     - The data prompt dumps on its own count of code periods as separate
+       events.
+     - (see coverage status)
+   * - R10
+     - A channel started before a tick whose marker was written latches that
+       tick, so its record follows the marker.
+     - minor
+     - A channel latches only ticks that had not arrived when it started.
+     - (see coverage status)
+   * - R11
+     - Half-block mode with K of 2 or more needs 12 cell accesses per clock
+       against 8.
+     - minor
+     - Separate half-block power RAM.
+     - Acquisition not in this release
+   * - R12
+     - A two-block guard with one block being written leaves 157 usable
+       blocks, short of 2 ms.
+     - minor
+     - 163 blocks per stream, 160 usable.
+     - (see coverage status)
+
+Second review cases
+===================
+
+A second reading of the plan against the requirement raised the cases below.
+Each is entered with its outcome on the design as it stands.
+
+.. list-table:: Second review cases
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or outcome
+     - Covered by
+   * - S1
+     - A handover 240 Hz from the carrier at 35 dB-Hz lies at the edge of the
+       two-quadrant FLL range at 1 ms, so the loop can settle 500 Hz off and
+       bit sync never completes.
+     - serious
+     - The detector interpolates the Doppler across the three verification
+       bins and the host starts from it, well inside the FLL range. Rule fixed
+       in the specification's acquisition section.
+     - Acquisition not in this release
+   * - S2
+     - A lane stalled behind a full event path reads a block the writer has
+       since overwritten, and no overrun is reported.
+     - serious
+     - Every ring word read repeats the check. A failing word discards the
+       block's results from that word on and stops the channel with an
+       overrun.
+     - (see coverage status)
+   * - S3
+     - A command waiting for a channel is lost when the lane forwards the
+       channel's state to its next block.
+     - serious
+     - No forwarding, and no dispatch of a channel while a command for it
+       waits.
+     - (see coverage status)
+   * - S4
+     - Secondary-code sync on a 5-chip code accepts a wrong rotation across a
+       data transition.
+     - serious
+     - At least 32 signs over several periods with free polarity per period,
+       and sync only when exactly one rotation matches.
+     - (see coverage status)
+   * - S5
+     - With the search blocks filling the snapshot memory, the verification
+       blocks have no room and the ring overruns.
+     - serious
+     - Fresh verification blocks after the search, streamed if needed. Rule
+       fixed in the specification's acquisition section.
+     - Acquisition not in this release
+   * - S6
+     - One disabled stream holds back the epoch markers of every channel.
+     - serious
+     - Channels of a disabled stream leave a tick's set beyond the stream's
+       last complete block and are flagged in the marker.
+     - (see coverage status)

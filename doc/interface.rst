@@ -1,0 +1,1290 @@
+.. ============================================================================
+.. interface.rst : Didsbury-GNSS block specification
+.. ============================================================================
+
+=====================================
+Didsbury-GNSS Interface Specification
+=====================================
+
+.. sectnum::
+   :depth: 3
+
+Design
+======
+
+Didsbury-GNSS turns up to four complex sample streams into loop-closed
+tracking measurements and navigation symbols, and writes them as 64-byte
+records into rings in host memory. Host firmware configures the block
+through an AXI4-Lite slave and receives records through a write-only AXI4
+master.
+
+Samples arrive either on the RF port in the sample clock domain or on the
+playback port in the core clock domain. Each stream passes through its own
+mixer, decimator and requantizer and is written into a ring of 163 blocks of
+1,024 samples. Tracking is block-serial. The scheduler hands (channel, block)
+pairs to four correlator lanes, each of which processes four samples per
+clock with six complex correlators, restoring the channel's context at the
+start of the block and returning it at the end. Dumps and tick latches pass
+through the lock unit, which appends its lock state, to the loop processor
+and the time base. Loop results return to the scheduler and take effect at
+the channel's next block. Measurement, marker, symbol and error records leave
+through the record writer.
+
+The acquisition path (acquisition input, FFT engine and detector) is not part
+of this release. Its registers are reserved and its rules are kept in the
+section on acquisition so that the tracking path already honours them.
+
+All behaviour in this document is bit-exact unless it says otherwise. Where
+two requests can meet on one address or resource, the outcome is given in
+the section on ordering and conflicts.
+
+Ports
+=====
+
+Every port is listed in the table below. Bus widths with a stream dimension
+are packed arrays with stream 0 in the least significant position.
+
+.. list-table:: Top-level ports of dgn_top
+   :header-rows: 1
+   :widths: 22 8 8 12 50
+
+   * - Port
+     - Dir
+     - Domain
+     - Width
+     - Function
+   * - i_clk
+     - in
+     - core
+     - 1
+     - Core clock, 327.36 MHz
+   * - i_rst_n
+     - in
+     - core
+     - 1
+     - Core reset, synchronous, active low
+   * - i_sclk
+     - in
+     - sample
+     - 1
+     - Sample clock, 81.84 MHz, asynchronous to i_clk
+   * - i_srst_n
+     - in
+     - sample
+     - 1
+     - Sample-domain reset, synchronous, active low
+   * - i_rf_valid
+     - in
+     - sample
+     - 1
+     - One sample instant of every stream
+   * - i_rf_i, i_rf_q
+     - in
+     - sample
+     - STREAMS x SAMPLE_BITS
+     - Two's complement I and Q of each stream
+   * - o_pps
+     - out
+     - sample
+     - 1
+     - 1PPS output (held low in this release)
+   * - i_pb_valid, o_pb_ready
+     - in, out
+     - core
+     - 1
+     - Playback handshake, one instant of every stream per beat
+   * - i_pb_i, i_pb_q
+     - in
+     - core
+     - STREAMS x SAMPLE_BITS
+     - Two's complement I and Q of each stream
+   * - i_axil_*, o_axil_*
+     - 
+     - core
+     - 20-bit address, 32-bit data
+     - AXI4-Lite slave (AW, W, B, AR, R channels, no PROT)
+   * - o_axi_aw*, o_axi_w*, i_axi_b*
+     - 
+     - core
+     - 40-bit address, 64-bit data, 4-bit ID
+     - AXI4 master, write channels only
+   * - o_irq
+     - out
+     - core
+     - 1
+     - Level interrupt
+
+The AXI4 master drives o_axi_awid = 0, o_axi_awsize = 3 (eight bytes),
+o_axi_awburst = INCR, o_axi_awcache = 4'b0011 and o_axi_awprot = 3'b000.
+o_axi_wstrb is all ones. Records are written as one burst of eight beats
+(o_axi_awlen = 7) and producer-index write-backs as one beat (o_axi_awlen =
+0). i_axi_bid is ignored.
+
+Clocks, resets and parameters
+=============================
+
+Clock domains
+-------------
+
+The sample clock carries only the RF input registers, the write side of one
+CDC FIFO per stream and the sample-domain index counter. Everything else,
+the playback port and both AXI ports included, runs on the core clock. The two
+clocks are asynchronous. At most one RF sample instant arrives per sample
+clock, which is at most one every four core clocks.
+
+Resets
+------
+
+Each domain has its own synchronous active-low reset. A reset of either
+domain empties the CDC FIFOs on both sides, through reset flags synchronized
+into the other domain, so their pointers never disagree.
+
+A sample-domain reset alone drops every RF sample that arrives while it is
+asserted or while the FIFOs are held empty. It sets the sticky stream-gap
+flag of every enabled stream and raises IRQ_STREAM_GAP. Core state, channels
+and the core input index continue. The core input index counts only instants
+that reach the core, so a gap is not counted in it.
+
+A core reset alone returns every core register, queue and channel to its
+reset value. The sample side discards RF samples until it sees the core out
+of reset.
+
+No port accepts a transfer while the logic behind it is in reset. During a
+core reset o_pb_ready, o_axil_awready, o_axil_wready, o_axil_arready,
+o_axi_awvalid and o_axi_wvalid are low. During either reset RF samples are
+dropped.
+
+Sample-domain index and offset
+------------------------------
+
+The sample-domain index counts the i_rf_valid strobes written into the CDC
+FIFOs, so strobes dropped while the FIFOs are held empty are not counted. It
+restarts at zero after either reset: after a sample-domain reset ends, and
+after the sample side sees a core reset end. The first instant written into the CDC FIFOs after
+such a restart carries a flag. When the core takes a flagged instant it
+records OFFSET = core input index of that instant minus its sample-domain
+index (which is zero), sets STATUS.OFFSET_VAL and keeps the value until the
+next flagged instant. A flagged instant that is discarded because playback
+is selected does not update OFFSET. The 1PPS generator uses this offset to
+convert core input indices to sample-domain indices.
+
+Build parameters
+----------------
+
+The parameters in the table below select the build. The lane count is fixed
+at four.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - CHANNELS
+     - 8 to 128
+     - 64
+     - Tracking channels
+   * - STREAMS
+     - 1 to 4
+     - 4
+     - Input streams
+   * - SAMPLE_BITS
+     - 2 to 4
+     - 4
+     - Width of I and Q at the inputs and in the ring
+   * - FFT_MAX
+     - 1,024 to 8,192
+     - 8,192
+     - Largest FFT (acquisition, reserved in this release)
+
+Sample input
+============
+
+Instants and the input index
+----------------------------
+
+One instant carries one sample of every stream. The source is the RF port
+(CTRL.SOURCE = 0, through the CDC FIFOs) or the playback port
+(CTRL.SOURCE = 1, one instant per accepted beat). Instants of the source
+that is not selected are discarded. The core input index is a 48-bit count of
+instants taken by the core since core reset. It is the receiver's time
+reference, and every sample index in records and registers is either this
+index or a stream sample index derived from it.
+
+CTRL.SOURCE can change only while every stream is disabled. A write that
+would change it while any stream is enabled leaves it unchanged, sets
+STATUS.SRC_REFUSED and raises IRQ_SRC_REFUSED. The rest of the write takes
+effect.
+
+Playback
+--------
+
+A beat is accepted when i_pb_valid and o_pb_ready are both high on a rising
+edge of i_clk. o_pb_ready is high only when CTRL.SOURCE = 1, the core is out
+of reset and, with CTRL.BACKPRESSURE = 1, no enabled stream is held by the
+ring (see the section on the sample ring). With CTRL.BACKPRESSURE = 0
+playback never waits for the ring and behaves like live input. Up to one
+beat per core clock is accepted.
+
+Stream datapath
+---------------
+
+Each stream takes at most one instant per core clock and applies, in order,
+the mixer, the decimator and the requantizer. Pulse blanking and the bit
+histograms are not part of this release. The raw sample (I, Q) is SAMPLE_BITS
+two's complement.
+
+Mixer. With S_CTRL.MIX_EN = 0 the mixed sample equals the raw sample. With
+MIX_EN = 1 the stream keeps a 32-bit phase p, loaded with S_MIX_PHASE when the
+stream starts. The mixed sample of an instant is
+``Im = I*C[k] + Q*S[k]`` and ``Qm = Q*C[k] - I*S[k]`` with ``k = p[31:29]``,
+after which ``p = p + S_MIX_RATE`` modulo 2^32. The phase table is the same
+one the lanes use for carrier wipe-off and is given in the table below.
+
+.. list-table:: Phase table, k = phase[31:29]
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - C[k]
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -1
+     - 1
+     - 2
+   * - S[k]
+     - 1
+     - 2
+     - 2
+     - 1
+     - -1
+     - -2
+     - -2
+     - -1
+
+Decimator. With factor ``d = 2^S_CTRL.DECIM`` (1, 2, 4 or 8) the decimator sums
+d consecutive mixed samples and outputs the sum once every d instants. The
+groups are aligned so that the first group starts at the stream's start
+index. With d = 1 the mixed sample passes unchanged.
+
+Requantizer. The sum x is shifted right by ``sh = S_CTRL.SHIFT`` with
+rounding half up, ``y = (x + 2^(sh-1)) >>> sh`` for sh > 0 and ``y = x`` for
+sh = 0, and saturated to the SAMPLE_BITS two's complement range. The result
+is the stream sample, and it is written to the ring.
+
+Stream start and stream sample index
+------------------------------------
+
+Writing S_CTRL.ENABLE from 0 to 1 starts the stream at the first instant
+taken after the write whose input index is a multiple of 8. That input index
+is the stream's start index n0, readable in S_START. The stream sample index
+s counts stream samples from zero at each start, and sample s is the output
+of the decimator group that begins at input index ``n0 + s*d``. Writing
+ENABLE to 0 stops the stream at once. The partly written block is discarded
+and never becomes ready. While a stream is enabled, writes to its MIX_EN,
+DECIM, SHIFT and S_MIX_PHASE fields are ignored, and S_MIX_RATE takes effect
+at the next instant.
+
+Sample ring
+===========
+
+Geometry
+--------
+
+Each stream has its own ring of 163 blocks of 1,024 stream samples. Block b
+holds stream samples ``1024*b`` to ``1024*b + 1023``. Blocks are numbered with
+38 bits from zero at each stream start. W denotes the stream's write block,
+the block that is being filled, so blocks below W are complete. A block
+becomes ready for dispatch when it is complete.
+
+Usable depth and overrun
+------------------------
+
+A channel's next block b is usable while ``W - b <= 160``. The scheduler
+checks this when it dispatches the block. If ``W - b > 160`` the channel is
+stopped with an overrun, as described under channel commands, and its block
+is not processed.
+
+Each read of a ring word of block b by a lane also checks ``W - b <= 162``.
+If the check fails the ring word may already be overwritten. The lane then
+discards every result of that block from the failing word on: it pushes no
+further event for the block, and at the end of the block the channel is
+stopped with an overrun exactly as at dispatch, with error code
+ERR_OVERRUN_READ. Events pushed before the failing word stand.
+
+Release point and backpressure
+------------------------------
+
+The release point R of a stream is the oldest block that an active channel
+of the stream still needs (its next block, or the block in flight), or W when
+no channel of the stream is active. With CTRL.BACKPRESSURE = 1 and
+CTRL.SOURCE = 1, o_pb_ready is low while ``W - R >= 160`` for any enabled
+stream, so a blocked channel is never overrun by playback. R may lag the true
+oldest block by a few clocks, which only delays playback.
+
+Code generation
+===============
+
+Components
+----------
+
+A channel has one component (single mode) or two (pair mode,
+SH_CFG0.PAIR = 1). Component 0 is the pilot, or the only signal in single
+mode. Component 1 is the data signal of a pair. Both components share the
+channel's code NCO, code length L and modulation.
+
+Primary codes
+-------------
+
+Each component's primary code has L chips (1 to 16,383), numbered 0 to L-1.
+Chip value 0 maps to +1 and chip value 1 to -1.
+
+LFSR codes (SRC_LFSR). Two Fibonacci registers A and B of ``NA`` and ``NB``
+stages (1 to 14) are used. A register r of N stages has bits r[1] to r[N].
+Its output is r[N]. One step computes the feedback f as the exclusive OR of
+the stages r[k] whose tap bit k-1 is set, shifts r[k] = r[k-1] for k = 2 to N,
+and sets r[1] = f. At chip 0 of every period both registers hold their
+period-start states (A_INIT, B_INIT). Chip j is ``A[NA] xor B[NB]`` after j
+steps from those states. Register bit r[k] is stored in bit k-1 of the state
+fields. For GPS C/A the host programs G1 as A (taps 3 and 10, all-ones start)
+and G2 as B with the start state that yields the satellite's delayed
+sequence.
+
+Memory codes (SRC_MEMORY). Chip j is bit ``j mod 64`` of code memory word
+``MEM_BASE + floor(j/64)``. Bit 0 is the least significant bit of the word.
+
+Secondary codes
+---------------
+
+Each component has a secondary code of S_k chips (1 to 1,024) held in code
+memory, with chip t in bit ``t mod 64`` of word ``SEC_BASE + floor(t/64)``.
+The component's secondary index advances by one at every primary epoch and
+wraps at S_k. The chip of a primary chip j of the period with secondary index
+t is ``primary(j) xor secondary(t)``. A signal with no secondary code and
+1 ms data bits, such as GPS C/A, is programmed with S = 20 and an all-zero
+secondary code, so the secondary index is the position within the data bit.
+
+Subcarrier
+----------
+
+With SH_CFG0.BOC_EN = 0 the modulation is BPSK and the subcarrier is +1.
+With BOC_EN = 1 the ratio ``K = 2m/n`` (1 to 31) gives the number of
+subcarrier half-periods per chip. For a chip fraction u (32 bits, 2^32 is one
+chip) the sine-phased subcarrier is +1 when ``floor(K*u / 2^32)`` is even and -1
+otherwise. The cosine-phased subcarrier (BOC_COS = 1) takes
+``q = floor(2*K*u / 2^32) mod 4`` and is +1 for q = 0 or 3 and -1 for q = 1 or 2.
+
+Noise sequence
+--------------
+
+In single mode the auxiliary tap correlates against the prompt replica
+scrambled chip by chip. A 15-stage register of the same form as above with
+taps at stages 14 and 15 is loaded at START with ``0x4000 | channel``. Its
+output bit n(j) belongs to the prompt chip at START, and the register steps
+once each time the prompt advances to a new chip. The scrambled chip is the
+prompt chip xor n(j).
+
+Code memory
+-----------
+
+The code memory holds 16,384 words of 64 bits. The host writes and reads it
+through the code memory window as 32-bit halves: the word w is at window byte
+offset 8w (bits 31:0) and 8w+4 (bits 63:32). A write of a low half is held in
+a buffer and a write of the high half writes the word made of the written high
+half and the held low half. Writes must use all four byte strobes, and other
+writes get SLVERR and are ignored. Code memory words that an active channel
+reads must not be rewritten, and the codes seen by that channel are
+undefined if they are.
+
+Correlation
+===========
+
+Carrier NCO
+-----------
+
+Each channel has a 32-bit carrier phase phi, a 32-bit cycle count C and a
+signed 32-bit carrier rate r (cycles per stream sample times 2^32). The pair
+(C, phi) is one 64-bit phase. Sample n is wiped off with phi_n and the next
+sample uses ``(C, phi)_(n+1) = (C, phi)_n + sign_extend(r)`` modulo 2^64.
+The carrier phase and cycle count of every sample therefore equal the start
+values plus the sum of the programmed rates, bit for bit, across any number
+of blocks and context swaps.
+
+The wiped-off sample of (I, Q) is ``Iw = I*C[k] + Q*S[k]`` and
+``Qw = Q*C[k] - I*S[k]`` with ``k = phi_n[31:29]`` and the phase table of the
+section on the stream datapath. Samples are sign-extended from SAMPLE_BITS.
+
+Code NCO
+--------
+
+The code NCO has a 32-bit chip fraction f, an unsigned 32-bit code rate c
+(chips per stream sample times 2^32, below 2^32), the chip index i (0 to L-1),
+one secondary index per component, one integration count per component and
+a 32-bit epoch count. The prompt position of sample n is (i_n, f_n). For the
+next sample, ``f + c_eff`` is formed in 33 bits. Its low 32 bits are the new
+fraction. A carry advances i by one, and when i reaches L it returns to 0,
+which is a primary epoch.
+
+The effective rate for a block is ``c_eff = c + (code_step >>> 10)``
+modulo 2^32, where code_step is the signed code-phase step pending from the
+loop processor or the host. code_step returns to zero after the block, so a
+step moves the code phase by ``1024 * (code_step >>> 10)`` over one block.
+The loop processor keeps c_eff within 0 to 2^32 - 1.
+
+At a primary epoch the epoch count increments, each component's secondary
+index advances modulo S_k and each component's integration count increments.
+Integration counts are described under dumps. In single mode component 1 is
+unused, and its secondary index and integration count hold their START
+values.
+
+Taps
+----
+
+The six taps are very early (VE), early (E), prompt (P), late (L), very late
+(VL) and auxiliary (AUX). With spacings d1 (E and L) and d2 (VE and VL) in
+units of 1/1024 chip (52 to 1,024), the tap offsets are +d2, +d1, 0, -d1 and
+-d2 for VE, E, P, L and VL. For an offset o the tap position of sample n is
+``g = f_n + o * 2^22`` formed as a signed value. The chip is
+``i_n + floor(g / 2^32)`` taken modulo L across period boundaries, with the
+secondary chip of the period it falls in, and the chip fraction for the
+subcarrier is ``g mod 2^32``. The replica value is the chip value times the
+subcarrier value at that fraction.
+
+The auxiliary tap uses the prompt position. In single mode its chip is the
+component 0 prompt chip xor the noise bit. In pair mode it is the component 1
+prompt chip with component 1's secondary code. Every other tap follows
+component 0.
+
+Sums
+----
+
+Each tap keeps two 32-bit signed sums, ``SI += Iw * rep`` and
+``SQ += Qw * rep``, over the samples of one integration, with wrap-around
+arithmetic (the specification's ranges cannot overflow 32 bits). In pair mode
+the AUX sums belong to the data integration and the other five to the pilot
+integration. In single mode all six belong to one integration.
+
+Dumps
+-----
+
+Integration boundaries fall on primary epochs. Component 0 keeps integration
+count m0 and programmed length M (SH_CFG1.INTEG, 1 to 20 periods).
+Component 1 keeps m1 and D (SH_CFG1.DATA_INTEG, 1 to 20), used in pair mode
+only. At an epoch ``m0 = m0 + 1``. If m0 equals M, the pilot integration
+closes and m0 returns to 0. In pair mode m1 and D do the same for the data
+integration. Integrations are aligned to the secondary code when M divides
+S0 (and D divides S1), which is the host's responsibility. The host starts a
+channel with ``m0 = s0 mod M`` for that reason.
+
+The epoch falls at sample t, the first sample whose chip index is 0 after a
+sample with chip index L-1. Samples before t belong to the closing
+integration and sample t opens the next one, wherever t falls within a beat.
+A dump produces an event with sample index t. It belongs to the block that
+holds sample t - 1, the last sample of the closing integration, so a dump
+whose t is the first sample of block b is pushed and counted with block b - 1.
+When pilot and data dumps fall on the same sample, the pilot dump comes
+first. Any number of dumps can fall in one block.
+
+A pilot dump carries the VE, E, P, L and VL sums and, in single mode, the AUX
+sums. In pair mode the pilot dump's AUX sums are zero, and the data dump
+carries only the AUX sums (the other five are zero). A dump carries
+``partial = 1`` if it closes the first integration after START. Its
+``periods`` field counts the epochs in the closed integration.
+
+Tick latches
+------------
+
+When a block contains the channel's next tick sample (stream sample index
+next_tick_sidx), the lane latches the state of that sample: carrier phase,
+cycle count, carrier rate, chip fraction, effective code rate, chip index,
+secondary indices, integration counts and epoch count, all as used for that
+sample. It then advances next_tick_sidx by the tick period in stream samples
+and next_tick_num by one. A dump at the same sample comes before the latch.
+A channel latches only ticks that had not yet arrived when it was started
+(see the time base), so a tick whose marker has been written is never latched.
+
+Event order
+-----------
+
+A lane pushes the events of a block (pilot dumps, data dumps, tick latches)
+into one shared event queue in sample order, and the block completes only
+when all of them are in. The events of one channel are therefore in sample
+order across lanes and blocks. The events of different channels interleave
+in an order that is free.
+
+Channel commands and scheduling
+===============================
+
+Commands
+--------
+
+The host stages a command in the 32 shadow words and commits it by writing
+CMD with the opcode and channel. The command and a copy of all shadow words
+enter an eight-entry queue. A write to CMD with a full queue gets SLVERR, is
+dropped, sets STATUS.CMDQ_FULL and raises IRQ_CMD_ERROR.
+
+Commands take effect in the order written, each at its channel's current
+block boundary: at once when the channel is not in flight, otherwise right
+after its lane's write-back. A command therefore waits at most one block's
+processing, including when the channel's stream has stopped. While a
+command for a channel waits at the head of the queue, the channel's next
+block is not dispatched.
+
+.. list-table:: Command opcodes
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Effect
+   * - 1
+     - CONFIGURE
+     - Loads the static configuration from shadow words 0 to 11 and the loop
+       and lock settings from words 21 to 31. Refused if the channel is active
+       or a field is out of range.
+   * - 2
+     - START
+     - Starts a configured, inactive channel. Increments the session number
+       and the update generation, loads the context from words 12 to 20.
+   * - 3
+     - STOP
+     - Makes the channel inactive. Records already queued are written.
+   * - 4
+     - NCO_WRITE
+     - On an active channel, sets the carrier rate (word 12) and code rate
+       (word 14), sets code_step to word 15, increments the update
+       generation and discards any pending loop update.
+   * - 5
+     - READBACK
+     - Copies the channel's architectural context into the readback words.
+
+A refused command sets STATUS.CMD_REFUSED, raises IRQ_CMD_ERROR and writes an
+error record ERR_CMD_REFUSED for the channel. The fields that make
+CONFIGURE refuse are: STREAM not below STREAMS, L of 0, INTEG of 0 or above
+20, DATA_INTEG of 0 or above 20 in pair mode, a spacing outside 52 to 1,024,
+a secondary length of 0 or above 1,024, an LFSR length of 0 or above 14
+for an LFSR component, and a BOC ratio of 0 with BOC_EN set. START on an
+unconfigured or active channel, STOP on an inactive channel and NCO_WRITE on
+an inactive channel are refused. READBACK is never refused.
+
+Command details
+---------------
+
+The rules below complete the command table.
+
+* Opcodes 0 and 6 to 15 are refused with ERR_CMD_REFUSED.
+* CONFIGURE checks component 1's secondary and LFSR lengths also in single
+  mode, and DATA_INTEG only in pair mode.
+* START clears the channel's overrun status bit.
+* START with ticks disabled sets the channel's next tick to all ones, so it
+  latches no tick until it is started again with ticks enabled.
+* READBACK of a channel that was never started returns zeros, except word 10.
+* At write-back the next block becomes the dispatched block plus one and
+  code_step returns to zero. A write-back that reports a stale ring word
+  discards the returned context and stops the channel, as an overrun at
+  dispatch does.
+* Oldest block first compares the lag ``W - b`` of each channel's next block
+  against its own stream's write block, so the largest lag goes first.
+
+Shadow words
+------------
+
+The shadow words are laid out as in the table below. Unlisted bits are
+reserved and read as written.
+
+.. list-table:: Shadow words
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Word
+     - Name
+     - Fields
+   * - 0
+     - CFG0
+     - [1:0] STREAM, [2] PAIR, [3] SRC0 (1 memory), [4] SRC1, [5] BOC_EN,
+       [6] BOC_COS, [11:7] BOC_RATIO
+   * - 1
+     - CFG1
+     - [13:0] L, [20:16] INTEG (M), [28:24] DATA_INTEG (D)
+   * - 2
+     - SPACING
+     - [10:0] d1, [26:16] d2
+   * - 3, 6
+     - Cn_LFSR_CFG
+     - [13:0] A taps, [19:16] NA, [23:20] NB
+   * - 4, 7
+     - Cn_B_TAPS
+     - [13:0] B taps
+   * - 5, 8
+     - Cn_INIT
+     - [13:0] A_INIT, [29:16] B_INIT
+   * - 9
+     - MEM_BASE
+     - [13:0] component 0 MEM_BASE, [29:16] component 1 MEM_BASE
+   * - 10, 11
+     - Cn_SEC
+     - [13:0] SEC_BASE, [26:16] S (secondary length)
+   * - 12
+     - CARR_RATE
+     - Signed carrier rate
+   * - 13
+     - CARR_PHASE
+     - Carrier phase at the start sample
+   * - 14
+     - CODE_RATE
+     - Code rate
+   * - 15
+     - CODE_FRAC
+     - START: chip fraction at the start sample. NCO_WRITE: code_step
+   * - 16
+     - CODE_POS
+     - [13:0] chip index, [25:16] component 0 secondary index
+   * - 17
+     - CODE_POS1
+     - [9:0] component 1 secondary index, [20:16] m0, [28:24] m1
+   * - 18
+     - START_BLOCK
+     - Low 32 bits of the start block
+   * - 19, 20
+     - Cn_STATE
+     - [13:0] A, [29:16] B: LFSR states that produce chip i-1 (mod L)
+   * - 21 to 27
+     - LOOP
+     - Loop processor settings (see the loop processor)
+   * - 28 to 31
+     - LOCK
+     - Lock unit settings (see lock and data)
+
+CMD is written as [3:0] opcode, [14:8] channel and [16] START_AT_BLOCK.
+A channel number at or above CHANNELS is refused.
+
+START
+-----
+
+START sets the context for the first sample of the start block. With
+START_AT_BLOCK = 0 the start block is the stream's write block W at the time
+the command takes effect. With START_AT_BLOCK = 1 it is the block b with
+``b mod 2^32 = START_BLOCK`` nearest to W, that is
+``b = W + sign_extend(START_BLOCK - W[31:0])``. A start block with
+``W - b > 160`` is accepted and stopped with an overrun at its first dispatch.
+
+The context is loaded as follows: carrier rate, phase, code rate and chip
+fraction from words 12 to 15, chip index and secondary indices from words 16
+and 17, m0 and m1 from word 17, cycle count, epoch count and code_step zero,
+the LFSR states from words 19 and 20 and the noise register as given under
+code generation. The channel's next tick is the first tick whose input index
+has not arrived when START takes effect, converted to the stream sample index
+``(T - n0) >> DECIM``. A tick before n0 is skipped.
+
+Scheduling
+----------
+
+A channel is dispatched for its next block when it is active, not in flight,
+its block is complete, no command for it is waiting and every loop result
+owed for its previous block has arrived. Among ready channels the oldest
+block goes first, and channels with the same block are served round robin.
+A channel is in flight on at most one lane, from dispatch until its context
+write-back has committed, and its blocks are dispatched strictly in order, so
+each channel consumes each sample of its stream exactly once, in order. A
+lane never forwards its outgoing context to the same channel's next block.
+That block is dispatched from the context store after the write-back, which
+costs a few clocks only when a lane has no other channel to run.
+
+Loop results
+------------
+
+Every pilot dump (and single-mode dump) produces exactly one loop result for
+its channel and session. The scheduler counts the dumps of each block at
+write-back and does not dispatch the channel's next block until that many
+results have arrived. Results of another session are ignored, and do not
+count.
+
+A result with apply = 1 whose session and generation match the channel's
+is held in the channel's pending slot, replacing the carrier rate, code rate
+and code_step held there and adding its secondary and integration deltas to
+those held there, each sum reduced modulo its length (S_k, M or D). At the next dispatch the slot is applied to the context:
+the rates and code_step are replaced, each secondary index becomes
+``(s + delta) mod S`` and each integration count ``(m + delta) mod M`` (or D).
+The slot is then emptied. A result whose generation differs is dropped but
+still counts. NCO_WRITE empties the slot, so where a host NCO write and a
+loop result meet on one block the host write wins.
+
+Overrun
+-------
+
+A channel stopped by overrun becomes inactive, its bit in OVERRUN is set,
+IRQ_OVERRUN is raised and an error record is written with ERR_OVERRUN_DISPATCH
+or ERR_OVERRUN_READ. Oversubscription of the lanes therefore shows as
+overruns and is never silent.
+
+Readback
+--------
+
+READBACK copies the context at the block boundary into RB0 to RB15 and sets
+RB_STATUS.VALID with the channel number and IRQ_READBACK. The words are
+listed in the table below.
+
+.. list-table:: Readback words
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - carrier phase
+   * - 1
+     - carrier cycle count
+   * - 2
+     - carrier rate
+   * - 3
+     - chip fraction
+   * - 4
+     - code rate
+   * - 5
+     - [13:0] chip index, [25:16] secondary index 0
+   * - 6
+     - [9:0] secondary index 1, [20:16] m0, [28:24] m1
+   * - 7
+     - epoch count
+   * - 8, 9
+     - next block, bits 31:0 and 37:32
+   * - 10
+     - [0] active, [1] configured, [2] overrun, [15:8] session, [23:16]
+       generation
+   * - 11
+     - code_step
+   * - 12, 13
+     - next tick stream sample index, bits 31:0 and 47:32
+   * - 14
+     - [15:0] next tick number
+   * - 15
+     - zero
+
+Utilization
+-----------
+
+UTIL_BUSY counts, every core clock, the number of lanes that hold a block
+(processing or draining it), and UTIL_ELAPSED counts core clocks. Both are
+48-bit and cleared by writing 1 to UTIL_CTRL bit 0. Utilization is
+``UTIL_BUSY / (4 * UTIL_ELAPSED)``.
+
+Lock and data
+=============
+
+The lock unit takes every event first, in queue order, and appends its lock
+state for the channel as it stands after that event. It then passes dumps to
+the loop processor and tick latches to the time base, so the lock fields of a
+measurement record reflect exactly the dumps before its tick. Data dumps and,
+in single mode, pilot dumps feed the symbol buffer. The arithmetic is given in
+the lock unit section below.
+
+.. include:: interface_lock.rst
+
+Loop processor
+==============
+
+The loop processor takes each dump with its lock state, in order, and
+returns one loop result per pilot dump. Its arithmetic is given below.
+
+.. include:: interface_loop.rst
+
+Time base
+=========
+
+Ticks
+-----
+
+With TB_CTRL.ENABLE = 1, ticks fall at input indices ``T_k = TICK_PHASE +
+k * TICK_PERIOD`` for k = 0, 1, and so on. TICK_PHASE and TICK_PERIOD must be
+multiples of 8, and TICK_PERIOD must be at least 524,288, so at most four
+ticks are ever waiting for their marker. A tick arrives when the core takes
+the instant with its input index. Every enabled stream has a sample at every
+tick.
+
+At a tick's arrival the time base takes the set of channels that are active
+and whose stream is enabled. Each such channel must latch the tick. A
+measurement record is written for every tick latch, with the lock fields the
+lock unit appended. The epoch marker of tick k follows the last measurement
+record of tick k when every channel of its set has latched the tick or has
+left it. A channel leaves the set when it stops for any reason, and when its
+stream is disabled while the tick lies at or beyond the stream's first
+incomplete block. A channel that leaves the set without latching is reported
+in the marker's missing mask, and one whose stream was disabled also in its
+excluded mask. If a fifth tick arrives while four wait, the oldest is marked
+at once with its missing channels in the missing mask.
+
+Markers are written in tick order. LAST_MARKED holds the input index and
+number of the last marked tick and changes when its marker is produced.
+
+TICK_PHASE and TICK_PERIOD are taken when ticks are enabled and after reset.
+A tick arrives at the first instant whose index is at or beyond T_k, which is
+the instant T_k itself whenever the phase lies ahead of the index at enable.
+A tick latch of a channel that has left the tick's set is still written and
+clears the channel's missing bit if the marker is not yet out. A tick latch
+of a tick already marked is dropped. The record path must not be held off for
+a whole tick period.
+
+1PPS
+----
+
+The 1PPS output is not part of this release and o_pps is held low.
+
+Host interface
+==============
+
+AXI4-Lite slave
+---------------
+
+The slave serves one transaction at a time. A write needs both its address
+and data, which may arrive in either order or together, and completes with
+one response. A read completes with one response. When a write and a read are
+both pending the write is served first. Unmapped addresses get DECERR (writes
+are ignored, reads return zero). Writes honour byte strobes on read-write
+registers. Writes to read-only registers are ignored with OKAY.
+
+Register map
+------------
+
+The registers are listed in the table below. Addresses are byte offsets.
+Read-write registers reset to zero unless stated.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 14 18 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00000
+     - ID
+     - RO
+     - 0x44474E31
+   * - 0x00004
+     - PARAMS
+     - RO
+     - [7:0] CHANNELS (0 means 256 is never used), [10:8] STREAMS,
+       [14:12] SAMPLE_BITS, [19:16] log2 FFT_MAX
+   * - 0x00008
+     - CTRL
+     - RW
+     - [0] SOURCE (0 RF, 1 playback), [1] BACKPRESSURE (reset 1)
+   * - 0x0000C
+     - STATUS
+     - W1C
+     - [0] SRC_REFUSED, [1] CMDQ_FULL, [2] CMD_REFUSED, [7:4] GAP per
+       stream, [8] OFFSET_VAL (read only)
+   * - 0x00010, 0x00014
+     - INDEX_LO, INDEX_HI
+     - RO
+     - Core input index. Reading INDEX_LO captures INDEX_HI.
+   * - 0x00018, 0x0001C
+     - OFFSET_LO, OFFSET_HI
+     - RO
+     - Index offset recorded at the last flagged instant
+   * - 0x00020, 0x00024
+     - UTIL_BUSY_LO, _HI
+     - RO
+     - Busy lane clocks. Reading _LO captures _HI.
+   * - 0x00028, 0x0002C
+     - UTIL_ELAP_LO, _HI
+     - RO
+     - Elapsed clocks. Reading _LO captures _HI.
+   * - 0x00030
+     - UTIL_CTRL
+     - WO
+     - [0] clear both counters
+   * - 0x00040
+     - IRQ_STATUS
+     - W1C
+     - Interrupt status, bits as in the interrupt table
+   * - 0x00044
+     - IRQ_ENABLE
+     - RW
+     - Interrupt enables
+   * - 0x00050 to 0x0005C
+     - OVERRUN0 to 3
+     - W1C
+     - Channels stopped by overrun, channel c in word c/32 bit c mod 32
+   * - 0x00060 to 0x0006C
+     - ACTIVE0 to 3
+     - RO
+     - Active channels
+   * - 0x00100 + 0x20 s
+     - S_CTRL
+     - RW
+     - [0] ENABLE, [1] MIX_EN, [3:2] DECIM, [7:4] SHIFT
+   * - 0x00104 + 0x20 s
+     - S_MIX_RATE
+     - RW
+     - Mixer rate
+   * - 0x00108 + 0x20 s
+     - S_MIX_PHASE
+     - RW
+     - Mixer start phase
+   * - 0x0010C, 0x00110 + 0x20 s
+     - S_START_LO, _HI
+     - RO
+     - Start index n0 of the stream
+   * - 0x00114 + 0x20 s
+     - S_BLOCK
+     - RO
+     - Write block W, bits 31:0
+   * - 0x00118 + 0x20 s
+     - S_STATUS
+     - RO
+     - [0] running
+   * - 0x00200 + 0x40 r
+     - R_BASE_LO, _HI (+0x04)
+     - RW
+     - Ring base, 40 bits, 64-byte aligned (bits 5:0 ignored)
+   * - 0x00208 + 0x40 r
+     - R_SIZE_LOG2
+     - RW
+     - [4:0] log2 of the ring size in records, 1 to 16
+   * - 0x0020C + 0x40 r
+     - R_CTRL
+     - RW
+     - [0] ENABLE, [1] PI write-back enable
+   * - 0x00210 + 0x40 r
+     - R_PI
+     - RO
+     - Producer index
+   * - 0x00214 + 0x40 r
+     - R_CI
+     - RW
+     - Consumer index
+   * - 0x00218 + 0x40 r
+     - R_WB_LO, _HI (+0x1C)
+     - RW
+     - Producer index write-back address, 8-byte aligned
+   * - 0x00220 + 0x40 r
+     - R_STATUS
+     - RO
+     - [0] halted by error response, [1] full, [3:2] last error response
+   * - 0x00224 + 0x40 r
+     - R_DROPS
+     - RO
+     - Records dropped because the ring was full or halted
+   * - 0x00300
+     - TB_CTRL
+     - RW
+     - [0] tick enable
+   * - 0x00304
+     - TICK_PERIOD
+     - RW
+     - Input samples between ticks
+   * - 0x00308, 0x0030C
+     - TICK_PHASE_LO, _HI
+     - RW
+     - Input index of tick 0
+   * - 0x00310, 0x00314
+     - MARKED_LO, _HI
+     - RO
+     - Input index of the last marked tick
+   * - 0x00318
+     - MARKED_NUM
+     - RO
+     - [15:0] number of the last marked tick
+   * - 0x00400 to 0x0047C
+     - SHADOW0 to 31
+     - RW
+     - Command shadow words
+   * - 0x00480
+     - CMD
+     - WO
+     - [3:0] opcode, [14:8] channel, [16] START_AT_BLOCK
+   * - 0x00484
+     - CMDQ_STATUS
+     - RO
+     - [3:0] entries waiting, [8] empty
+   * - 0x00490
+     - RB_STATUS
+     - RO
+     - [0] VALID, [14:8] channel. Cleared by the next READBACK.
+   * - 0x004A0 to 0x004DC
+     - RB0 to RB15
+     - RO
+     - Readback words
+   * - 0x00800 + 4 c
+     - CH_STATUS
+     - RO
+     - [0] active, [1] configured, [2] overrun, [15:8] session,
+       [23:16] generation
+   * - 0x80000 to 0x9FFFF
+     - CODEMEM
+     - RW
+     - Code memory window
+
+Register rules
+--------------
+
+The rules below complete the register table.
+
+* Stream registers of a stream at or above STREAMS, and CH_STATUS words of a
+  channel at or above CHANNELS, answer DECERR.
+* The rule that freezes MIX_EN, DECIM, SHIFT and S_MIX_PHASE uses ENABLE as it
+  was before the write, so a write that sets ENABLE also loads those fields.
+* R_BASE_LO bits 5:0 and R_WB_LO bits 2:0 read as zero. R_SIZE_LOG2 reads back
+  as written, and a value outside 1 to 16 acts as the nearer end.
+* INDEX_HI and the UTIL_*_HI registers return the value captured by the last
+  read of the matching _LO register, zero after reset.
+* RB_STATUS.VALID is cleared when a READBACK enters the queue.
+* An event in the same clock as a write-one-to-clear of its status bit leaves
+  the bit set.
+* A CMD write that meets eight waiting entries gets SLVERR, even if the head
+  leaves in the same clock.
+
+Ring index registers are 32-bit free-running counts. Record p is written at
+``R_BASE + 64 * (p mod 2^SIZE)``. A ring is full when ``PI - CI = 2^SIZE``.
+Writing R_CTRL.ENABLE from 0 to 1 sets PI to zero and clears the halted
+state. The host sets CI to zero before it enables a ring.
+
+Record writer
+-------------
+
+Records go to three rings: measurement (0, for measurement, marker and
+error records), symbol (1) and acquisition (2, reserved). Each record is
+written as one 8-beat INCR burst of its eight 64-bit words, word 0 first. Up
+to eight bursts may be outstanding, all on ID 0, and the rings are served
+round robin. Records of one ring are written in the order they were
+produced.
+
+The producer index of a ring advances only after the write response of its
+record. With write-back enabled, the ring's new PI is then written as one
+64-bit beat (PI in bits 31:0, zero above) to R_WB. At most one write-back per
+ring is outstanding. A later advance while one is outstanding is written by
+the next write-back, which carries the PI at the time it is issued. IRQ_MEAS
+or IRQ_SYM is raised when the ring's PI advances, and IRQ_MARKER when a
+marker record's write response arrives.
+
+A record for a disabled, full or halted measurement or symbol ring is dropped
+and counted in R_DROPS, and IRQ_RING_DROP is raised. The acquisition ring
+stalls its source while full, and drops and counts while disabled or halted.
+R_STATUS.FULL means that the records issued but not yet answered, plus those
+written, fill the ring (``issued - CI >= 2^SIZE``). A record taken but not yet
+issued when its ring halts or restarts is dropped and counted. Responses to
+bursts still outstanding when a ring is enabled again are ignored. R_STATUS
+bits 3:2 survive a re-enable, and R_DROPS is cleared only by reset. IRQ_MARKER
+needs an OKAY response. An error response (SLVERR
+or DECERR) to a record or write-back halts that ring: R_STATUS[0] is set,
+IRQ_RING_ERROR is raised, PI stays at the last good record and responses of
+later bursts of that ring are ignored.
+
+Interrupts
+----------
+
+o_irq is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The status bits
+are listed in the table below and are set by the events named there.
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - MEAS
+     - Measurement ring PI advanced
+   * - 1
+     - SYM
+     - Symbol ring PI advanced
+   * - 2
+     - ACQ
+     - Reserved
+   * - 3
+     - OVERRUN
+     - A channel stopped by overrun
+   * - 4
+     - RING_ERROR
+     - A ring halted by an error response
+   * - 5
+     - RING_DROP
+     - A record dropped
+   * - 6
+     - STREAM_GAP
+     - Samples lost to a sample-domain reset
+   * - 7
+     - CMD_ERROR
+     - Command queue full or command refused
+   * - 8
+     - SRC_REFUSED
+     - Source change refused
+   * - 9
+     - READBACK
+     - Readback words valid
+   * - 10
+     - MARKER
+     - Epoch marker written
+
+Records
+=======
+
+Every record is 64 bytes, eight little-endian 64-bit words. Word 0 bits 7:0
+hold the record type, bits 15:8 the channel and bits 23:16 the session. In a
+marker record the channel and session are zero. Unlisted bits are zero.
+
+.. list-table:: Measurement record (type 0x01)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 24, 25, 26, 27, 28
+     - pll_lock, fll_lock, bit_sync, sec_sync, cycle_slip
+   * - 0
+     - 29
+     - pair mode
+   * - 0
+     - 47:32
+     - C/N0, dB-Hz, unsigned Q8.8
+   * - 0
+     - 63:48
+     - tick number
+   * - 1
+     - 47:0
+     - tick input index
+   * - 2
+     - 31:0, 63:32
+     - carrier phase, carrier cycle count
+   * - 3
+     - 31:0, 63:32
+     - carrier rate, effective code rate
+   * - 4
+     - 31:0, 45:32
+     - chip fraction, chip index
+   * - 5
+     - 9:0, 25:16
+     - secondary index 0, secondary index 1
+   * - 5
+     - 36:32, 44:40
+     - m0, m1
+   * - 5
+     - 63:48
+     - phase-lock indicator, signed Q1.14
+   * - 6
+     - 31:0
+     - epoch count
+   * - 7
+     - 47:0
+     - tick stream sample index
+
+.. list-table:: Epoch marker record (type 0x02)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 47:32
+     - measurement records written for the tick
+   * - 0
+     - 63:48
+     - tick number
+   * - 1
+     - 47:0
+     - tick input index
+   * - 2, 3
+     - 127:0
+     - missing mask, channel c in bit c
+   * - 4, 5
+     - 127:0
+     - excluded mask (stream disabled)
+
+The symbol record (type 0x03) is given in the lock unit section.
+
+.. list-table:: Error record (type 0x06)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:24
+     - error code: 1 overrun at dispatch, 2 overrun at read, 3 command
+       refused
+   * - 0
+     - 35:32
+     - opcode of the refused command
+   * - 1
+     - 37:0
+     - block of the overrun
+   * - 2
+     - 37:0
+     - write block W at detection
+
+Ordering and conflicts
+======================
+
+The table below gives the outcome wherever two requests meet on one
+resource.
+
+.. list-table:: Conflicts
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Host NCO write and loop result for the same block
+     - The host write wins and the pending result is discarded. Later results
+       of the old generation are dropped.
+   * - Command for a channel in flight
+     - Applied right after the lane's write-back, before the next dispatch
+       of that channel.
+   * - Command for a channel whose stream has stopped
+     - Applied at once, because the channel is not in flight.
+   * - STOP while the channel's records are queued or in DMA
+     - Queued records are written whole. Loop results of the old session
+       are dropped.
+   * - START of a channel at a block before an arrived tick
+     - The channel latches ticks only from the first tick not yet arrived.
+   * - Two dumps, or a dump and a tick latch, on one sample
+     - Pilot dump, then data dump, then tick latch.
+   * - Events of different channels
+     - Order free. Each channel's events stay in sample order.
+   * - Records of different rings
+     - Order free. Records of one ring are in production order.
+   * - AXI4-Lite write and read pending together
+     - The write is served first.
+   * - Host code memory write and a lane read of the same word
+     - Undefined codes for that channel. The host must not rewrite codes in
+       use.
+   * - Stream disabled while channels on it are active
+     - The channels stay active with no further blocks. Ticks beyond the
+       stream's last complete block exclude them from markers. Commands to
+       them apply at once.
+   * - CTRL.SOURCE change with a stream enabled
+     - Refused, STATUS.SRC_REFUSED, IRQ_SRC_REFUSED.
+   * - Ring read of a block already being overwritten
+     - The block's results from that word on are discarded and the channel
+       stops with ERR_OVERRUN_READ.
+
+Acquisition
+===========
+
+The acquisition input, FFT engine and detector are not part of this release.
+The rules below are fixed for them now, because the tracking path and the
+host depend on them.
+
+Handover frequency. The detector interpolates the Doppler across the powers
+of the three verification bins and reports it in the verification record,
+and the host starts a channel from that value. The remaining error must lie
+well inside the pull-in range of the two-quadrant FLL at one code period
+(plus or minus 250 Hz at 1 ms), so that a handover at the edge of a half-bin
+step does not settle 500 Hz from the carrier.
+
+Verification blocks. When the snapshot memory has no room for the
+verification blocks after the search blocks, the acquisition input releases
+the ring during the search and captures fresh verification blocks after it
+ends, streaming them if they exceed the snapshot memory. The verification
+record carries the sample index of its own first block.

@@ -1,0 +1,114 @@
+// =============================================================================
+// dgn_reg_pkg.sv : register addresses and field positions
+// =============================================================================
+
+package dgn_reg_pkg;
+
+  localparam int AXIL_AW = 20;
+
+  // ---------------------------------------------------------------------------
+  // Global
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] REG_ID            = 20'h0_0000;
+  localparam logic [19:0] REG_PARAMS        = 20'h0_0004;
+  localparam logic [19:0] REG_CTRL          = 20'h0_0008;
+  localparam logic [19:0] REG_STATUS        = 20'h0_000C;
+  localparam logic [19:0] REG_INDEX_LO      = 20'h0_0010;
+  localparam logic [19:0] REG_INDEX_HI      = 20'h0_0014;
+  localparam logic [19:0] REG_OFFSET_LO     = 20'h0_0018;
+  localparam logic [19:0] REG_OFFSET_HI     = 20'h0_001C;
+  localparam logic [19:0] REG_UTIL_BUSY_LO  = 20'h0_0020;
+  localparam logic [19:0] REG_UTIL_BUSY_HI  = 20'h0_0024;
+  localparam logic [19:0] REG_UTIL_ELAP_LO  = 20'h0_0028;
+  localparam logic [19:0] REG_UTIL_ELAP_HI  = 20'h0_002C;
+  localparam logic [19:0] REG_UTIL_CTRL     = 20'h0_0030;
+  localparam logic [19:0] REG_IRQ_STATUS    = 20'h0_0040;
+  localparam logic [19:0] REG_IRQ_ENABLE    = 20'h0_0044;
+  localparam logic [19:0] REG_OVERRUN0      = 20'h0_0050;  // four words
+  localparam logic [19:0] REG_ACTIVE0       = 20'h0_0060;  // four words
+
+  localparam logic [31:0] ID_VALUE          = 32'h4447_4E31;
+
+  // CTRL fields
+  localparam int CTRL_SOURCE        = 0;   // 0 RF port, 1 playback port
+  localparam int CTRL_BACKPRESSURE  = 1;   // reset value 1
+
+  // STATUS fields (sticky, write 1 to clear)
+  localparam int STATUS_SRC_REFUSED = 0;
+  localparam int STATUS_CMDQ_FULL   = 1;
+  localparam int STATUS_CMD_REFUSED = 2;
+  localparam int STATUS_GAP0        = 4;   // four bits, one per stream
+  localparam int STATUS_OFFSET_VAL  = 8;   // read only
+
+  // IRQ bits
+  localparam int IRQ_MEAS           = 0;
+  localparam int IRQ_SYM            = 1;
+  localparam int IRQ_ACQ            = 2;
+  localparam int IRQ_OVERRUN        = 3;
+  localparam int IRQ_RING_ERROR     = 4;
+  localparam int IRQ_RING_DROP      = 5;
+  localparam int IRQ_STREAM_GAP     = 6;
+  localparam int IRQ_CMD_ERROR      = 7;
+  localparam int IRQ_SRC_REFUSED    = 8;
+  localparam int IRQ_READBACK       = 9;
+  localparam int IRQ_MARKER         = 10;
+  localparam int IRQ_BITS           = 11;
+
+  // ---------------------------------------------------------------------------
+  // Streams, 0x20 apart
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] REG_STREAM0       = 20'h0_0100;
+  localparam logic [19:0] STREAM_STRIDE     = 20'h0_0020;
+  localparam logic [19:0] S_CTRL            = 20'h0_0000;
+  localparam logic [19:0] S_MIX_RATE        = 20'h0_0004;
+  localparam logic [19:0] S_MIX_PHASE       = 20'h0_0008;
+  localparam logic [19:0] S_START_LO        = 20'h0_000C;
+  localparam logic [19:0] S_START_HI        = 20'h0_0010;
+  localparam logic [19:0] S_BLOCK           = 20'h0_0014;
+  localparam logic [19:0] S_STATUS          = 20'h0_0018;
+
+  // ---------------------------------------------------------------------------
+  // Record rings, 0x40 apart
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] REG_RING0         = 20'h0_0200;
+  localparam logic [19:0] RING_STRIDE       = 20'h0_0040;
+  localparam logic [19:0] R_BASE_LO         = 20'h0_0000;
+  localparam logic [19:0] R_BASE_HI         = 20'h0_0004;
+  localparam logic [19:0] R_SIZE_LOG2       = 20'h0_0008;
+  localparam logic [19:0] R_CTRL            = 20'h0_000C;
+  localparam logic [19:0] R_PI              = 20'h0_0010;
+  localparam logic [19:0] R_CI              = 20'h0_0014;
+  localparam logic [19:0] R_WB_LO           = 20'h0_0018;
+  localparam logic [19:0] R_WB_HI           = 20'h0_001C;
+  localparam logic [19:0] R_STATUS          = 20'h0_0020;
+  localparam logic [19:0] R_DROPS           = 20'h0_0024;
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] REG_TB_CTRL       = 20'h0_0300;
+  localparam logic [19:0] REG_TICK_PERIOD   = 20'h0_0304;
+  localparam logic [19:0] REG_TICK_PHASE_LO = 20'h0_0308;
+  localparam logic [19:0] REG_TICK_PHASE_HI = 20'h0_030C;
+  localparam logic [19:0] REG_MARKED_LO     = 20'h0_0310;
+  localparam logic [19:0] REG_MARKED_HI     = 20'h0_0314;
+  localparam logic [19:0] REG_MARKED_NUM    = 20'h0_0318;
+
+  // ---------------------------------------------------------------------------
+  // Channel commands
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] REG_SHADOW0       = 20'h0_0400;  // 32 words
+  localparam logic [19:0] REG_CMD           = 20'h0_0480;
+  localparam logic [19:0] REG_CMDQ_STATUS   = 20'h0_0484;
+  localparam logic [19:0] REG_RB_STATUS     = 20'h0_0490;
+  localparam logic [19:0] REG_RB0           = 20'h0_04A0;  // 16 words
+  localparam int          RB_WORDS          = 16;
+  localparam logic [19:0] REG_CH_STATUS0    = 20'h0_0800;  // one word per channel
+
+  // ---------------------------------------------------------------------------
+  // Code memory window, 32-bit halves of 64-bit words
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] REG_CODEMEM       = 20'h8_0000;
+  localparam logic [19:0] CODEMEM_BYTES     = 20'h2_0000;
+
+endpackage
