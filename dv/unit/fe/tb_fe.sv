@@ -1,0 +1,878 @@
+// =============================================================================
+// tb_fe.sv : self-checking testbench for dgn_fe
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+/* verilator lint_off WIDTHEXPAND */  // model arithmetic mixes int, longint and field widths
+/* verilator lint_off WIDTHTRUNC */  // model results are cut to port widths on purpose
+/* verilator lint_off UNUSEDSIGNAL */  // stream numbers are passed as int
+/* verilator lint_off BLKSEQ */  // logs and counters are shared with the scenario tasks
+
+module tb_fe #(
+  parameter int SAMPLE_BITS = 4
+);
+  import dgn_pkg::*;
+
+  localparam int STREAMS  = 4;
+  localparam int CLK_PS   = 3055;    // 327.36 MHz
+  localparam int SCLK_PS  = 12219;   // 81.84 MHz
+  localparam int PROBE_HI = 2;       // pass-through streams that carry the RF strobe number
+  localparam int PROBE_LO = 3;
+
+  typedef logic [STREAMS-1:0][SAMPLE_BITS-1:0] parts_t;
+
+  // ---------------------------------------------------------------------------
+  // Clocks, resets and watchdog
+  // ---------------------------------------------------------------------------
+  logic   clk;
+  logic   sclk;
+  logic   rst_n;
+  logic   srst_n;
+  longint cycle;
+  longint watchdog_limit;
+  int     errors;
+  string  test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PS / 2) clk = ~clk;
+  end
+
+  initial begin
+    sclk = 1'b0;
+    #(1000);
+    forever #(SCLK_PS / 2) sclk = ~sclk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $display("FAIL %s: watchdog expired at cycle %0d", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                       rf_valid;
+  parts_t                     rf_i;
+  parts_t                     rf_q;
+  logic                       pb_valid;
+  logic                       pb_ready;
+  parts_t                     pb_i;
+  parts_t                     pb_q;
+  logic                       source;
+  logic                       backpressure;
+  stream_cfg_t [STREAMS-1:0]  cfg;
+  logic [STREAMS-1:0]         hold;
+  logic [STREAMS-1:0]         sample_valid;
+  cplx4_t [STREAMS-1:0]       sample;
+  logic [STREAMS-1:0]         start_pulse;
+  logic [STREAMS-1:0]         stop_pulse;
+  logic [STREAMS-1:0]         running;
+  sidx_t [STREAMS-1:0]        start_index;
+  logic                       index_valid;
+  sidx_t                      index;
+  sidx_t                      offset;
+  logic                       offset_valid;
+  logic [STREAMS-1:0]         gap_pulse;
+
+  dgn_fe #(
+    .STREAMS     (STREAMS),
+    .SAMPLE_BITS (SAMPLE_BITS)
+  ) u_dut (
+    .i_clk                (clk),
+    .i_rst_n              (rst_n),
+    .i_sclk               (sclk),
+    .i_srst_n             (srst_n),
+    .i_rf_valid           (rf_valid),
+    .i_rf_i               (rf_i),
+    .i_rf_q               (rf_q),
+    .i_pb_valid           (pb_valid),
+    .o_pb_ready           (pb_ready),
+    .i_pb_i               (pb_i),
+    .i_pb_q               (pb_q),
+    .i_source             (source),
+    .i_backpressure       (backpressure),
+    .i_stream_cfg         (cfg),
+    .i_stream_hold        (hold),
+    .o_sample_valid       (sample_valid),
+    .o_sample             (sample),
+    .o_stream_start_pulse (start_pulse),
+    .o_stream_stop_pulse  (stop_pulse),
+    .o_stream_running     (running),
+    .o_stream_start_index (start_index),
+    .o_index_valid        (index_valid),
+    .o_index              (index),
+    .o_offset             (offset),
+    .o_offset_valid       (offset_valid),
+    .o_gap_pulse          (gap_pulse)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RF source
+  // ---------------------------------------------------------------------------
+  // Strobe g carries its own number in the probe streams (16 bits) and a
+  // pseudo-random value in the others. Strobes presented while the sample
+  // reset is asserted are recorded as dropped.
+  longint strobe_count;      // strobes presented so far
+  int     rf_percent;
+
+  function automatic logic [63:0] mix64(input logic [63:0] value);
+    logic [63:0] x;
+    x = value * 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 31);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    return x ^ (x >> 29);
+  endfunction
+
+  function automatic void rf_strobe_data(input longint g, output parts_t i_part,
+                                         output parts_t q_part);
+    logic [63:0] noise;
+    noise = mix64(64'(g) + 64'h1234);
+    for (int s = 0; s < STREAMS; s++) begin
+      i_part[s] = noise[8*s+:SAMPLE_BITS];
+      q_part[s] = noise[8*s+4+:SAMPLE_BITS];
+    end
+    if (SAMPLE_BITS == 4) begin
+      i_part[PROBE_LO] = g[3:0];
+      q_part[PROBE_LO] = g[7:4];
+      i_part[PROBE_HI] = g[11:8];
+      q_part[PROBE_HI] = g[15:12];
+    end
+  endfunction
+
+  longint pending_strobe;
+
+  always @(negedge sclk) begin
+    parts_t i_part;
+    parts_t q_part;
+    if ($urandom_range(99) < rf_percent) begin
+      rf_strobe_data(strobe_count, i_part, q_part);
+      pending_strobe = strobe_count;
+      strobe_count++;
+      rf_valid <= 1'b1;
+      rf_i     <= i_part;
+      rf_q     <= q_part;
+    end else begin
+      rf_valid <= 1'b0;
+      rf_i     <= parts_t'($urandom);
+      rf_q     <= parts_t'($urandom);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Playback source
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    parts_t i;
+    parts_t q;
+  } beat_t;
+
+  beat_t beats[$];           // accepted beats not yet seen at the index port
+  int    pb_percent;
+  longint beats_accepted;
+
+  always @(posedge clk) begin
+    if (!(pb_valid && !pb_ready)) begin
+      if ($urandom_range(99) < pb_percent) begin
+        pb_valid <= 1'b1;
+        pb_i     <= parts_t'($urandom);
+        pb_q     <= parts_t'($urandom);
+      end else begin
+        pb_valid <= 1'b0;
+        pb_i     <= parts_t'($urandom);
+        pb_q     <= parts_t'($urandom);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ready rule
+  // ---------------------------------------------------------------------------
+  logic expect_ready_r;
+  logic [STREAMS-1:0] enabled_now;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) enabled_now[s] = cfg[s].enable;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > 2 && pb_ready !== (expect_ready_r && rst_n)) begin
+      fail($sformatf("o_pb_ready %b, expected %b", pb_ready, expect_ready_r && rst_n));
+    end
+    expect_ready_r <= rst_n && source && !(backpressure && ((hold & enabled_now) != '0));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle log
+  // ---------------------------------------------------------------------------
+  // Every cycle with an instant, a settings change or a core reset is logged
+  // and replayed through the model at the end of the test.
+  typedef struct packed {
+    logic [31:0]               cycle;
+    logic [15:0]               segment;   // core resets so far
+    logic                      reset;
+    logic                      instant;
+    logic                      playback;
+    sidx_t                     index;
+    parts_t                    i;
+    parts_t                    q;
+    stream_cfg_t [STREAMS-1:0] cfg;
+  } log_t;
+
+  log_t                       log_q[$];
+  stream_cfg_t [STREAMS-1:0]  cfg_prev;
+  longint                     expect_index;
+  logic                       rst_n_prev;
+
+  // DUT outputs, split into segments at core resets
+  typedef struct packed {
+    logic   marker;     // 1: core reset boundary
+    cplx4_t value;
+  } out_t;
+
+  out_t   outputs[STREAMS][$];
+  longint starts[STREAMS][$];
+  int     stops[STREAMS];
+  longint gap_events;
+  longint gaps_expected;
+  longint core_resets;
+  longint sample_resets;
+  logic [STREAMS-1:0] gap_expect_mask;
+
+  // probe map: input index to RF strobe number
+  longint idx_to_strobe[longint];   // key: segment and input index
+  int     segment;
+
+  function automatic longint strobe_key(input int seg, input sidx_t at);
+    return (longint'(seg) << SIDX_W) | longint'(at);
+  endfunction
+  longint probe_base;
+  longint probe_count;
+  bit     probe_on;
+
+  longint offsets_seen[$];
+  logic   offset_valid_prev;
+  bit     been_up;
+
+  always @(posedge clk) begin
+    log_t rec;
+    if (cycle < 2) begin
+      rst_n_prev <= 1'b0;
+    end else begin
+    rec          = '0;
+    rec.segment  = 16'(segment);
+    rec.cycle    = 32'(cycle);
+    rec.cfg      = cfg;
+    rec.reset    = !rst_n;
+    rec.instant  = index_valid;
+    rec.index    = index;
+    rst_n_prev  <= rst_n;
+
+    if (!rst_n) begin
+      // outputs are registers, so they settle one clock into the reset
+      if (!rst_n_prev && (index_valid || (sample_valid != '0) || (start_pulse != '0))) begin
+        fail("output activity during core reset");
+      end
+      expect_index = 0;
+      if (rst_n_prev && been_up) begin
+        segment++;
+        for (int s = 0; s < STREAMS; s++) outputs[s].push_back('{marker: 1'b1, value: '0});
+        probe_on = 1'b0;
+      end
+    end else if (!rst_n_prev && been_up) begin
+      // first clock after a core reset: every output at its reset value
+      if (sample_valid != '0 || start_pulse != '0 || stop_pulse != '0 || running != '0
+          || start_index != '0 || index_valid || index != '0 || offset != '0
+          || offset_valid || gap_pulse != '0) begin
+        fail("outputs not at reset values after core reset");
+      end
+    end
+
+    if (rst_n) been_up = 1'b1;
+    if (pb_valid && pb_ready) begin
+      beats.push_back('{i: pb_i, q: pb_q});
+      beats_accepted++;
+    end
+    if (index_valid) begin
+      if (rst_n && longint'(index) != expect_index) begin
+        fail($sformatf("index %0d, expected %0d", index, expect_index));
+      end
+      expect_index = longint'(index) + 1;
+      rec.playback = source;
+      if (source) begin
+        if (beats.size() == 0) begin
+          fail("instant with no accepted beat");
+        end else begin
+          rec.i = beats[0].i;
+          rec.q = beats[0].q;
+          void'(beats.pop_front());
+        end
+      end
+    end
+
+    if (rec.reset || rec.instant || cfg != cfg_prev) begin
+      log_q.push_back(rec);
+    end
+    cfg_prev <= cfg;
+
+    // the consumer is in reset too, so outputs in a reset clock are dropped
+    for (int s = 0; s < STREAMS; s++) begin
+      if (rst_n && sample_valid[s]) outputs[s].push_back('{marker: 1'b0, value: sample[s]});
+      if (rst_n && start_pulse[s]) starts[s].push_back(longint'(start_index[s]));
+      if (rst_n && stop_pulse[s]) stops[s]++;
+    end
+
+    // probe streams give the strobe number of every instant after their start
+    if (rst_n && SAMPLE_BITS == 4 && test_name == "rf") begin
+      if (start_pulse[PROBE_LO]) begin
+        probe_on    = 1'b1;
+        probe_base  = longint'(start_index[PROBE_LO]);
+        probe_count = 0;
+      end
+      if (probe_on && sample_valid[PROBE_LO]) begin
+        longint low;
+        longint g;
+        low = {sample[PROBE_HI].q[3:0], sample[PROBE_HI].i[3:0],
+               sample[PROBE_LO].q[3:0], sample[PROBE_LO].i[3:0]};
+        g = strobe_count - ((strobe_count - low) & 64'hFFFF);
+        if (g > strobe_count || g < 0) fail("probe strobe out of range");
+        idx_to_strobe[strobe_key(segment, sidx_t'(probe_base + probe_count))] = g;
+        probe_count++;
+      end
+    end
+
+    if (gap_pulse != '0) begin
+      gap_events++;
+      if (gap_pulse != gap_expect_mask) begin
+        fail($sformatf("gap pulse %b, expected %b", gap_pulse, gap_expect_mask));
+      end
+    end
+
+    if (rst_n && offset_valid && (offsets_seen.size() == 0 || offsets_seen[$] != longint'(offset)
+                                  || !offset_valid_prev)) begin
+      offsets_seen.push_back(longint'(offset));
+    end
+    offset_valid_prev <= offset_valid && rst_n;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // Written from the block specification: phase table, mixing, integrate and
+  // dump aligned to the start index, rounding half up and saturation.
+  function automatic int table_c(input int k);
+    int values[8] = '{2, 1, -1, -2, -2, -1, 1, 2};
+    return values[k];
+  endfunction
+
+  function automatic int table_s(input int k);
+    int values[8] = '{1, 2, 2, 1, -1, -2, -2, -1};
+    return values[k];
+  endfunction
+
+  function automatic int to_signed(input int value, input int bits);
+    return (value >= (1 << (bits - 1))) ? value - (1 << bits) : value;
+  endfunction
+
+  function automatic int requant(input int x, input int sh);
+    int y;
+    int limit;
+    if (sh == 0) y = x;
+    else y = (x + (1 << (sh - 1))) >>> sh;
+    limit = 1 << (SAMPLE_BITS - 1);
+    if (y > limit - 1) y = limit - 1;
+    if (y < -limit) y = -limit;
+    return y;
+  endfunction
+
+  typedef struct {
+    bit          running;
+    longint      n0;
+    logic [31:0] phase;
+    bit          mix_en;
+    int          decim;
+    int          shift;
+    int          acc_i;
+    int          acc_q;
+    int          pos;
+  } model_t;
+
+  int     model_errors;
+
+  // An instant's outputs leave the pipeline three clocks later and are lost
+  // when a core reset starts before then.
+  localparam int PIPE_CLOCKS = 3;
+
+  function automatic bit reset_follows(input int n);
+    for (int k = n + 1; k < log_q.size(); k++) begin
+      if (log_q[k].cycle > log_q[n].cycle + PIPE_CLOCKS) return 1'b0;
+      if (log_q[k].reset) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+  longint samples_compared;
+
+  task automatic run_model();
+    model_t state[STREAMS];
+    out_t   expect_q[STREAMS][$];
+    longint expect_starts[STREAMS][$];
+    int     expect_stops[STREAMS];
+    bit     was_up;
+    foreach (state[s]) state[s] = '{default: 0};
+    foreach (expect_stops[s]) expect_stops[s] = 0;
+    was_up = 1'b0;
+
+    foreach (log_q[n]) begin
+      log_t rec;
+      rec = log_q[n];
+      if (n > 0 && !log_q[n-1].reset) was_up = 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        stream_cfg_t c;
+        c = rec.cfg[s];
+        if (rec.reset) begin
+          if (was_up && !log_q[n-1].reset) begin
+            expect_q[s].push_back('{marker: 1'b1, value: '0});
+          end
+          state[s].running = 1'b0;
+          continue;
+        end
+        if (state[s].running && !c.enable) begin
+          state[s].running = 1'b0;
+          if (!reset_follows(n)) expect_stops[s]++;
+        end
+        if (!rec.instant) continue;
+        if (!state[s].running && c.enable && (rec.index % 8 == 0)) begin
+          state[s].running = 1'b1;
+          state[s].n0      = rec.index;
+          state[s].phase   = c.mix_phase;
+          state[s].mix_en  = c.mix_en;
+          state[s].decim   = 1 << c.decim_log2;
+          state[s].shift   = c.shift;
+          state[s].pos     = 0;
+          if (!reset_follows(n)) expect_starts[s].push_back(rec.index);
+        end
+        if (state[s].running) begin
+          int raw_i;
+          int raw_q;
+          int mi;
+          int mq;
+          parts_t ip;
+          parts_t qp;
+          if (rec.playback) begin
+            ip = rec.i;
+            qp = rec.q;
+          end else if (idx_to_strobe.exists(strobe_key(rec.segment, rec.index))) begin
+            rf_strobe_data(idx_to_strobe[strobe_key(rec.segment, rec.index)], ip, qp);
+          end else if (reset_follows(n)) begin
+            // lost in the pipeline with its probe sample
+            continue;
+          end else begin
+            model_errors++;
+            if (model_errors < 5) $display("ERROR model: no data for RF index %0d", rec.index);
+            continue;
+          end
+          raw_i = to_signed(int'(ip[s]), SAMPLE_BITS);
+          raw_q = to_signed(int'(qp[s]), SAMPLE_BITS);
+          if (state[s].mix_en) begin
+            int k;
+            k  = int'(state[s].phase[31:29]);
+            mi = raw_i * table_c(k) + raw_q * table_s(k);
+            mq = raw_q * table_c(k) - raw_i * table_s(k);
+          end else begin
+            mi = raw_i;
+            mq = raw_q;
+          end
+          state[s].phase = state[s].phase + c.mix_rate;
+          if (state[s].pos == 0) begin
+            state[s].acc_i = mi;
+            state[s].acc_q = mq;
+          end else begin
+            state[s].acc_i += mi;
+            state[s].acc_q += mq;
+          end
+          state[s].pos++;
+          if (state[s].pos == state[s].decim) begin
+            cplx4_t v;
+            v.i = 4'(requant(state[s].acc_i, state[s].shift));
+            v.q = 4'(requant(state[s].acc_q, state[s].shift));
+            if (!reset_follows(n)) expect_q[s].push_back('{marker: 1'b0, value: v});
+            state[s].pos = 0;
+          end
+        end
+      end
+    end
+
+    // compare segment by segment
+    for (int s = 0; s < STREAMS; s++) begin
+      int a;
+      int b;
+      a = 0;
+      b = 0;
+      while (a < expect_q[s].size() || b < outputs[s].size()) begin
+        if (a < expect_q[s].size() && b < outputs[s].size()
+            && !expect_q[s][a].marker && !outputs[s][b].marker) begin
+          if (expect_q[s][a].value !== outputs[s][b].value) begin
+            model_errors++;
+            if (model_errors < 10) begin
+              $display("ERROR model: stream %0d sample %0d is %h, expected %h", s, b,
+                       outputs[s][b].value, expect_q[s][a].value);
+            end
+          end
+          samples_compared++;
+          a++;
+          b++;
+        end else if (b < outputs[s].size() && outputs[s][b].marker) begin
+          int lost;
+          lost = 0;
+          while (a < expect_q[s].size() && !expect_q[s][a].marker) begin
+            a++;
+            lost++;
+          end
+          if (lost != 0) begin
+            model_errors++;
+            $display("ERROR model: stream %0d lost %0d samples at a core reset", s, lost);
+          end
+          if (a < expect_q[s].size()) a++;
+          b++;
+        end else if (a < expect_q[s].size() && expect_q[s][a].marker) begin
+          model_errors++;
+          $display("ERROR model: stream %0d missing reset boundary at output %0d", s, b);
+          a++;
+        end else begin
+          model_errors++;
+          $display("ERROR model: stream %0d has %0d expected and %0d output samples", s,
+                   expect_q[s].size(), outputs[s].size());
+          break;
+        end
+      end
+      if (expect_stops[s] != stops[s]) begin
+        model_errors++;
+        $display("ERROR model: stream %0d %0d stops, expected %0d", s, stops[s],
+                 expect_stops[s]);
+      end
+      if (expect_starts[s].size() != starts[s].size()) begin
+        model_errors++;
+        $display("ERROR model: stream %0d %0d starts, expected %0d", s, starts[s].size(),
+                 expect_starts[s].size());
+      end else begin
+        foreach (starts[s][n]) begin
+          if (starts[s][n] != expect_starts[s][n]) begin
+            model_errors++;
+            $display("ERROR model: stream %0d start %0d at %0d, expected %0d", s, n,
+                     starts[s][n], expect_starts[s][n]);
+          end
+        end
+      end
+    end
+    errors += model_errors;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  function automatic stream_cfg_t random_cfg();
+    stream_cfg_t c;
+    c.enable     = 1'b1;
+    c.mix_en     = $urandom_range(1);
+    c.decim_log2 = $urandom_range(3);
+    c.shift      = ($urandom_range(3) == 0) ? 4'($urandom_range(15)) : 4'($urandom_range(3));
+    c.mix_rate   = $urandom;
+    c.mix_phase  = $urandom;
+    return c;
+  endfunction
+
+  function automatic stream_cfg_t probe_cfg();
+    stream_cfg_t c;
+    c = '0;
+    c.enable = 1'b1;
+    return c;
+  endfunction
+
+  task automatic clocks(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic core_reset(input int length);
+    core_resets++;
+    clocks(10);
+    rst_n <= 1'b0;
+    cfg   <= '0;
+    clocks(length);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic sample_reset(input int length, input bit alone);
+    @(posedge sclk);
+    gap_expect_mask = enabled_now;
+    if (enabled_now != '0) gaps_expected++;
+    srst_n <= 1'b0;
+    repeat (length) @(posedge sclk);
+    srst_n <= 1'b1;
+    if (alone) sample_resets++;
+  endtask
+
+  // random stream activity on the streams in mask
+  task automatic churn(input int loops, input logic [STREAMS-1:0] mask);
+    for (int n = 0; n < loops; n++) begin
+      int s;
+      s = $urandom_range(STREAMS - 1);
+      clocks($urandom_range(400, 40));
+      if (!mask[s]) continue;
+      case ($urandom_range(3))
+        0: cfg[s].enable <= 1'b0;
+        1: cfg[s] <= random_cfg();
+        2: cfg[s].mix_rate <= $urandom;
+        default: if (!cfg[s].enable) cfg[s] <= random_cfg();
+      endcase
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  task automatic run_playback();
+    source       <= 1'b1;
+    backpressure <= 1'b0;
+    pb_percent = 100;
+    clocks(10);
+    for (int s = 0; s < STREAMS; s++) cfg[s] <= random_cfg();
+    clocks(200);
+    // one beat per clock
+    begin
+      longint earlier;
+      earlier = beats_accepted;
+      clocks(1000);
+      if (beats_accepted - earlier != 1000) begin
+        fail($sformatf("%0d beats in 1000 clocks", beats_accepted - earlier));
+      end
+    end
+    churn(30, '1);
+
+    // backpressure from held streams
+    backpressure <= 1'b1;
+    pb_percent = 80;
+    for (int n = 0; n < 200; n++) begin
+      hold <= STREAMS'($urandom) & STREAMS'($urandom);
+      clocks($urandom_range(20, 1));
+    end
+    hold <= '0;
+    backpressure <= 1'b0;
+    churn(10, '1);
+
+    // core reset in mid-traffic, beat offered in the first clock after it
+    pb_percent = 100;
+    for (int n = 0; n < 3; n++) begin
+      core_reset(3 + n);
+      source <= 1'b1;
+      clocks($urandom_range(30, 5));
+      for (int s = 0; s < STREAMS; s++) cfg[s] <= random_cfg();
+      churn(8, '1);
+    end
+    pb_percent = 60;
+    churn(20, '1);
+  endtask
+
+  task automatic run_rf();
+    source       <= 1'b0;
+    backpressure <= 1'b1;
+    pb_percent = 100;
+    rf_percent = 100;
+    clocks(50);
+    cfg[PROBE_HI] <= probe_cfg();
+    cfg[PROBE_LO] <= probe_cfg();
+    clocks(100);
+    cfg[0] <= random_cfg();
+    cfg[1] <= random_cfg();
+    churn(20, 4'b0011);
+
+    // sample-domain reset alone, several lengths
+    for (int n = 0; n < 3; n++) begin
+      longint index_before;
+      sample_reset(1 + 3 * n, 1'b1);
+      index_before = expect_index;
+      churn(6, 4'b0011);
+      if (expect_index <= index_before) fail("core index did not continue after sample reset");
+    end
+    rf_percent = 70;
+    churn(10, 4'b0011);
+
+    // core reset alone, strobe in the first sample clock after it
+    rf_percent = 100;
+    for (int n = 0; n < 2; n++) begin
+      core_reset(2 + 5 * n);
+      clocks(20);
+      cfg[PROBE_HI] <= probe_cfg();
+      cfg[PROBE_LO] <= probe_cfg();
+      clocks(60);
+      cfg[0] <= random_cfg();
+      cfg[1] <= random_cfg();
+      churn(8, 4'b0011);
+    end
+
+    // both resets overlapping, host settings already cleared
+    cfg <= '0;
+    clocks(10);
+    fork
+      core_reset(6);
+      sample_reset(2, 1'b0);
+    join
+    clocks(20);
+    cfg[PROBE_HI] <= probe_cfg();
+    cfg[PROBE_LO] <= probe_cfg();
+    clocks(60);
+    cfg[0] <= random_cfg();
+    cfg[1] <= random_cfg();
+    churn(8, 4'b0011);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RF sequence checks
+  // ---------------------------------------------------------------------------
+  // Consecutive RF instants carry consecutive strobes, except across a reset,
+  // after which the first one is newer than every dropped strobe and carries
+  // the recorded offset.
+  task automatic check_rf_sequence();
+    longint prev_index;
+    longint prev_strobe;
+    longint segments;
+    segments = 0;
+    prev_index = -1;
+    prev_strobe = -1;
+    foreach (log_q[n]) begin
+      if (log_q[n].reset) begin
+        prev_index = -1;
+        continue;
+      end
+      if (!log_q[n].instant || log_q[n].playback) continue;
+      if (!idx_to_strobe.exists(strobe_key(log_q[n].segment, log_q[n].index))) begin
+        prev_index = -1;
+        continue;
+      end
+      begin
+        longint g;
+        g = idx_to_strobe[strobe_key(log_q[n].segment, log_q[n].index)];
+        if (prev_index >= 0 && g != prev_strobe + 1) begin
+          if (!restart_between(prev_strobe, g)) begin
+            fail($sformatf("RF strobe %0d follows %0d with no reset", g, prev_strobe));
+          end else begin
+            segments++;
+            if (!offset_recorded(longint'(log_q[n].index))) begin
+              fail($sformatf("no offset recorded for restart at index %0d", log_q[n].index));
+            end
+          end
+        end
+        prev_index  = longint'(log_q[n].index);
+        prev_strobe = g;
+      end
+    end
+    if (segments != sample_resets) begin
+      fail($sformatf("%0d restarts seen in the RF sequence, %0d sample resets", segments,
+                     sample_resets));
+    end
+  endtask
+
+  longint reset_drop[$];   // last strobe dropped in each sample reset
+  logic   srst_n_prev;
+
+  function automatic bit restart_between(input longint earlier, input longint later);
+    foreach (reset_drop[n]) begin
+      if (reset_drop[n] > earlier && reset_drop[n] < later) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit offset_recorded(input longint at);
+    foreach (offsets_seen[n]) if (offsets_seen[n] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge sclk) begin
+    if (!srst_n) begin
+      if (srst_n_prev) reset_drop.push_back(-1);
+      if (rf_valid && reset_drop.size() != 0) reset_drop[$] = pending_strobe;
+    end
+    srst_n_prev <= srst_n;
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "playback";
+    watchdog_limit   = 2_000_000;
+    errors           = 0;
+    model_errors     = 0;
+    cycle            = 0;
+    strobe_count     = 0;
+    gap_events       = 0;
+    gaps_expected    = 0;
+    core_resets      = 0;
+    segment          = 0;
+    been_up          = 1'b0;
+    rst_n_prev       = 1'b0;
+    srst_n_prev      = 1'b0;
+    sample_resets    = 0;
+    beats_accepted   = 0;
+    samples_compared = 0;
+    expect_index     = 0;
+    probe_on         = 1'b0;
+    rf_percent       = 100;
+    pb_percent       = 0;
+    for (int s = 0; s < STREAMS; s++) stops[s] = 0;
+    rst_n        = 1'b0;
+    srst_n       = 1'b0;
+    source       = 1'b0;
+    backpressure = 1'b1;
+    hold         = '0;
+    cfg          = '0;
+    pb_valid     = 1'b0;
+    rf_valid     = 1'b0;
+    repeat (6) @(posedge sclk);
+    srst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    case (test_name)
+      "playback": run_playback();
+      "rf": begin
+        if (SAMPLE_BITS != 4) fail("the RF test needs SAMPLE_BITS = 4 for its probes");
+        run_rf();
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+    pb_percent = 0;
+    rf_percent = 0;
+    clocks(200);
+    run_model();
+    if (test_name == "rf") begin
+      check_rf_sequence();
+      // one offset after power-up and one after every later restart
+      if (offsets_seen.size() != 1 + sample_resets + core_resets) begin
+        fail($sformatf("%0d offsets recorded, expected %0d", offsets_seen.size(),
+                       1 + sample_resets + core_resets));
+      end
+      if (gap_events != gaps_expected || gaps_expected == 0) begin
+        fail($sformatf("%0d gap pulses, %0d expected", gap_events, gaps_expected));
+      end
+    end
+    if (samples_compared < 1000) fail($sformatf("only %0d samples compared", samples_compared));
+    if (errors == 0) begin
+      $display("PASS %s: %0d samples compared, %0d instants logged, %0d offsets, %0d cycles",
+               test_name, samples_compared, log_q.size(), offsets_seen.size(), cycle);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
