@@ -1,0 +1,20 @@
+# =============================================================================
+# tests.mk : scheduler unit tests
+# =============================================================================
+
+SCHED_SOURCES := rtl/common/common.f rtl/sched/sched.f dv/common/dgn_tb_pkg.sv \
+                 dv/common/dgn_tb_watchdog.sv dv/unit/sched/tb_sched.sv
+
+$(eval $(call verilator_build,sched,tb_sched,$(SCHED_SOURCES),-GCHANNELS=64 -GSTREAMS=4))
+$(eval $(call verilator_run,sched_r2_one,sched,301,+TEST=r2_one))
+$(eval $(call verilator_run,sched_r2_two,sched,302,+TEST=r2_two))
+$(eval $(call verilator_run,sched_r7,sched,303,+TEST=r7))
+$(eval $(call verilator_run,sched_interlock,sched,304,+TEST=interlock))
+$(eval $(call verilator_run,sched_overrun,sched,305,+TEST=overrun))
+$(eval $(call verilator_run,sched_commands,sched,306,+TEST=commands))
+$(eval $(call verilator_run,sched_full_load,sched,307,+TEST=full_load +SPAN=6547200))
+
+$(eval $(call verilator_build,sched_small,tb_sched,$(SCHED_SOURCES),-GCHANNELS=8 -GSTREAMS=1))
+$(eval $(call verilator_run,sched_small_r2_two,sched_small,311,+TEST=r2_two))
+$(eval $(call verilator_run,sched_small_r7,sched_small,312,+TEST=r7))
+$(eval $(call verilator_run,sched_small_commands,sched_small,313,+TEST=commands))
