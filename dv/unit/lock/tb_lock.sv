@@ -1,0 +1,798 @@
+// =============================================================================
+// tb_lock.sv : dgn_lock unit testbench
+// =============================================================================
+
+/* verilator lint_off UNUSEDSIGNAL */  // random payload fields are passed through unread
+module tb_lock;
+
+  import dgn_pkg::*;
+  import dgn_tb_pkg::*;
+  import tb_lock_model_pkg::*;
+
+  localparam int CHANNELS = 8;
+  localparam longint SAMPLES_PER_MS = 4092;
+  localparam real PI = 3.14159265358979;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  always #1.5275 clk = ~clk;
+
+  logic                  ev_valid;
+  logic                  ev_ready;
+  event_t                ev;
+  logic                  chctl_valid;
+  logic                  chctl_ready;
+  chctl_t                chctl;
+  logic                  dump_valid;
+  logic                  dump_ready;
+  lock_event_t           dump;
+  logic                  tick_valid;
+  logic                  tick_ready;
+  lock_event_t           tick;
+  logic                  sym_valid;
+  logic                  sym_ready;
+  rec_t                  sym;
+  logic                  cm_req;
+  logic [CODEMEM_AW-1:0] cm_addr;
+  logic                  cm_rvalid;
+  logic [          63:0] cm_rdata;
+
+  dgn_lock #(
+      .CHANNELS(CHANNELS)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ev_valid   (ev_valid),
+      .o_ev_ready   (ev_ready),
+      .i_ev         (ev),
+      .i_chctl_valid(chctl_valid),
+      .o_chctl_ready(chctl_ready),
+      .i_chctl      (chctl),
+      .o_dump_valid (dump_valid),
+      .i_dump_ready (dump_ready),
+      .o_dump       (dump),
+      .o_tick_valid (tick_valid),
+      .i_tick_ready (tick_ready),
+      .o_tick       (tick),
+      .o_sym_valid  (sym_valid),
+      .i_sym_ready  (sym_ready),
+      .o_sym        (sym),
+      .o_cm_req     (cm_req),
+      .o_cm_addr    (cm_addr),
+      .i_cm_rvalid  (cm_rvalid),
+      .i_cm_rdata   (cm_rdata)
+  );
+
+  dgn_tb_watchdog #(.CYCLES(8_000_000)) u_watchdog (.i_clk(clk));
+
+  lock_model model;
+  string     test_name;
+  longint    cycle;
+
+  longint search_clocks;
+  longint search_count;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (u_dut.search_start) search_count <= search_count + 1;
+    if (u_dut.search_busy) search_clocks <= search_clocks + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code memory aux slot: one slot every six clocks, data three clocks later
+  // ---------------------------------------------------------------------------
+  logic [63:0] codemem[16384];
+  int          slot_phase;
+  logic [ 2:0] return_pipe;
+  logic [63:0] return_data[3];
+  bit          taken;
+
+  always @(posedge clk) begin
+    cm_rvalid <= return_pipe[2];
+    cm_rdata  <= return_data[2];
+    return_pipe    <= {return_pipe[1:0], 1'b0};
+    return_data[2] <= return_data[1];
+    return_data[1] <= return_data[0];
+    if (cm_rvalid) taken = 0;
+    if (rst_n && cm_req && !taken && (cycle % 6) == longint'(slot_phase)) begin
+      taken          = 1;
+      return_pipe[0] <= 1'b1;
+      return_data[0] <= codemem[cm_addr];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output scoreboards with random backpressure
+  // ---------------------------------------------------------------------------
+  lock_event_t exp_dump[$];
+  lock_event_t exp_tick[$];
+  rec_t        exp_sym[$];
+  rec_t        got_sym[$];
+  lock_event_t got_dump[$];
+  int          ready_percent;
+
+  always @(posedge clk) begin
+    if (rst_n && dump_valid && dump_ready) begin
+      check(exp_dump.size() != 0, "dump output with none expected");
+      if (exp_dump.size() != 0) begin
+        automatic lock_event_t e = exp_dump.pop_front();
+        check(dump == e, $sformatf("dump ch %0d sidx %0d: lock got %h exp %h",
+                                   dump.ev.channel, dump.ev.sidx, dump.lock, e.lock));
+      end
+      got_dump.push_back(dump);
+    end
+    if (rst_n && tick_valid && tick_ready) begin
+      check(exp_tick.size() != 0, "tick output with none expected");
+      if (exp_tick.size() != 0) begin
+        automatic lock_event_t e = exp_tick.pop_front();
+        check(tick == e, $sformatf("tick ch %0d: lock got %h exp %h", tick.ev.channel,
+                                   tick.lock, e.lock));
+      end
+    end
+    if (rst_n && sym_valid && sym_ready) begin
+      check(exp_sym.size() != 0, "symbol record with none expected");
+      if (exp_sym.size() != 0) begin
+        automatic rec_t e = exp_sym.pop_front();
+        check(sym == e, $sformatf("symbol record got %h exp %h", sym, e));
+      end
+      got_sym.push_back(sym);
+    end
+    dump_ready <= ($urandom_range(99) < ready_percent);
+    tick_ready <= ($urandom_range(99) < ready_percent);
+    sym_ready  <= ($urandom_range(99) < ready_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  int gap_max;
+
+  task automatic send_chctl(input cmd_op_e op, input int channel, input int session,
+                            input shadow_t shadow);
+    chctl_t c;
+    c.op      = op;
+    c.channel = ch_t'(channel);
+    c.session = session_t'(session);
+    c.gen     = gen_t'($urandom);
+    c.shadow  = shadow;
+    @(posedge clk);
+    chctl       <= c;
+    chctl_valid <= 1'b1;
+    do @(posedge clk); while (!chctl_ready);
+    chctl_valid <= 1'b0;
+    chctl       <= random_chctl();
+    model.control(c);
+  endtask
+
+  lock_event_t last_out;
+  lock_state_t last_lock[CHANNELS];
+
+  task automatic send_event(input event_t e);
+    bit          has_dump;
+    bit          has_tick;
+    bit          has_sym;
+    lock_event_t out;
+    rec_t        rec;
+    repeat ($urandom_range(gap_max)) @(posedge clk);
+    @(posedge clk);
+    ev       <= e;
+    ev_valid <= 1'b1;
+    do @(posedge clk); while (!ev_ready);
+    ev_valid <= 1'b0;
+    model.step(e, has_dump, has_tick, out, has_sym, rec);
+    if (has_dump) exp_dump.push_back(out);
+    if (has_tick) exp_tick.push_back(out);
+    if (has_sym) exp_sym.push_back(rec);
+    last_out = out;
+    last_lock[int'(e.channel)] = out.lock;
+  endtask
+
+  task automatic drain();
+    int limit = 0;
+    while ((exp_dump.size() != 0 || exp_tick.size() != 0 || exp_sym.size() != 0 ||
+            int'(u_dut.state_r) != 0) && limit < 200000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(exp_dump.size() == 0 && exp_tick.size() == 0 && exp_sym.size() == 0,
+          "every expected output arrived");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings and event builders
+  // ---------------------------------------------------------------------------
+  function automatic shadow_t settings(input bit pair, input int sec_base, input int sec_len,
+                                       input int threshold, input int filter, input int count,
+                                       input int fshift, input int db, input int avg,
+                                       input int shift, input int mode, input int bs_count,
+                                       input int bs_margin, input int sym_periods);
+    shadow_t s;
+    for (int w = 0; w < SHADOW_WORDS; w++) s[w] = $urandom;
+    s[0][2]      = pair;
+    s[10][13:0]  = 14'(sec_base);
+    s[10][26:16] = 11'(sec_len);
+    s[28][14:0]  = 15'(threshold);
+    s[28][19:16] = 4'(filter);
+    s[28][23:20] = 4'(count);
+    s[28][26:24] = 3'(fshift);
+    s[29][15:0]  = 16'(db);
+    s[29][19:16] = 4'(avg);
+    s[29][28:24] = 5'(shift);
+    s[30][1:0]   = 2'(mode);
+    s[30][15:8]  = 8'(bs_count);
+    s[30][23:16] = 8'(bs_margin);
+    s[31][4:0]   = 5'(sym_periods);
+    return s;
+  endfunction
+
+  function automatic event_t random_event();
+    logic [$bits(event_t)-1:0] bits;
+    for (int b = 0; b < $bits(event_t); b++) bits[b] = 1'($urandom_range(1));
+    return event_t'(bits);
+  endfunction
+
+  function automatic chctl_t random_chctl();
+    logic [$bits(chctl_t)-1:0] bits;
+    for (int b = 0; b < $bits(chctl_t); b++) bits[b] = 1'($urandom_range(1));
+    return chctl_t'(bits);
+  endfunction
+
+  function automatic event_t make_event(input ev_kind_e kind, input int channel,
+                                        input int session, input longint sidx,
+                                        input int periods, input bit partial,
+                                        input int sec0);
+    event_t e;
+    e         = random_event();
+    e.kind    = kind;
+    e.channel = ch_t'(channel);
+    e.session = session_t'(session);
+    e.sidx    = sidx_t'(sidx);
+    e.periods = INTEG_W'(periods);
+    e.partial = partial;
+    e.sec_idx[0] = SEC_W'(sec0);
+    return e;
+  endfunction
+
+  function automatic real gauss();
+    real u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_001.0;
+    real u2 = real'($urandom_range(1_000_000)) / 1_000_000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int to_int(input real v);
+    return int'($floor(v + 0.5));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Signal generator for one channel: 1 ms periods
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off DECLFILENAME */  // the generator class belongs to this testbench only
+  class signal;
+    int     channel;
+    int     session;
+    real    amplitude;
+    real    sigma;
+    real    phase;
+    real    phase_step;
+    int     sec_len;
+    int     true_offset;    // true index = (local + true_offset) mod sec_len
+    bit     code[];
+    int     bit_periods;    // data bit length in periods, 0 for no data
+    int     bit_offset;
+    int     epoch;
+    longint sidx;
+    bit     data;
+    bit     flip_each_period;
+    real    last_i;
+    real    last_q;
+
+    function new(input int c, input int s);
+      channel    = c;
+      session    = s;
+      amplitude  = 4000.0;
+      sigma      = 0.0;
+      phase      = 0.0;
+      phase_step = 0.0;
+      sec_len    = 20;
+      true_offset = 0;
+      code       = new[20];
+      bit_periods = 0;
+      bit_offset = 0;
+      epoch      = 0;
+      sidx       = 1000;
+      data       = 0;
+      flip_each_period = 0;
+    endfunction
+
+    function int true_index(input int e);
+      return (e + bit_offset) % sec_len;
+    endfunction
+
+    function int local_index(input int e);
+      return (true_index(e) - true_offset + sec_len) % sec_len;
+    endfunction
+
+    // Dump closing period epoch, integration of one period
+    function event_t next_dump(input ev_kind_e kind);
+      event_t e;
+      int     u = true_index(epoch);
+      real    sign;
+      real    i_value;
+      real    q_value;
+      if (bit_periods != 0 && ((epoch + bit_offset) % bit_periods) == 0) data = 1'($urandom_range(1));
+      if (flip_each_period && u == 0) data = 1'($urandom_range(1));
+      sign    = ((code[u] ^ data) ? -1.0 : 1.0);
+      i_value = amplitude * sign * $cos(phase) + sigma * gauss();
+      q_value = amplitude * sign * $sin(phase) + sigma * gauss();
+      last_i  = i_value;
+      last_q  = q_value;
+      sidx   += SAMPLES_PER_MS;
+      e = make_event(kind, channel, session, sidx, 1, 1'b0, local_index(epoch + 1));
+      e.sums[TAP_P].i = to_int(i_value);
+      e.sums[TAP_P].q = to_int(q_value);
+      phase += phase_step;
+      epoch++;
+      return e;
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_pli();
+    signal sg = new(1, 7);
+    shadow_t sh = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 0, 0, 0, 0);
+    int locked_seen = 0;
+    int unlocked_seen = 0;
+    send_chctl(CMD_CONFIGURE, 1, 0, sh);
+    send_chctl(CMD_START, 1, 7, sh);
+    sg.sigma = 600.0;
+    // locked with data bits: pli near 1
+    sg.bit_periods = 20;
+    for (int k = 0; k < 200; k++) begin
+      send_event(sg.next_dump(EV_DUMP));
+      if (k > 100 && last_out.lock.pll_lock) locked_seen++;
+    end
+    check(locked_seen > 90, $sformatf("pll_lock held while locked (%0d of 99)", locked_seen));
+    check($signed(last_out.lock.pli) > 14000, $sformatf("pli near one, %0d", $signed(last_out.lock.pli)));
+    // rotating phase: lock lost
+    sg.phase_step = 2.0 * PI * 0.05;
+    for (int k = 0; k < 200; k++) begin
+      send_event(sg.next_dump(EV_DUMP));
+      if (k > 100 && !last_out.lock.pll_lock) unlocked_seen++;
+    end
+    check(unlocked_seen > 90, $sformatf("pll_lock clear while rotating (%0d of 99)", unlocked_seen));
+    check(!last_out.lock.fll_lock, "fll_lock clear at 50 Hz with f = 2");
+    // phase at 60 degrees: pli negative, quadrature dominant
+    sg.phase_step = 0.0;
+    sg.phase = 70.0 * PI / 180.0;
+    for (int k = 0; k < 100; k++) send_event(sg.next_dump(EV_DUMP));
+    check($signed(last_out.lock.pli) < -6000, $sformatf("pli negative at 70 degrees, %0d",
+                                                        $signed(last_out.lock.pli)));
+    check(last_out.lock.fll_lock, "fll_lock set at constant phase");
+    // partial dump and a foreign session pass through
+    begin
+      event_t e = sg.next_dump(EV_DUMP);
+      e.partial = 1'b1;
+      send_event(e);
+      e = sg.next_dump(EV_DUMP);
+      e.session = 8'd3;
+      send_event(e);
+      check(last_out.lock == '0, "other session gets zero lock fields");
+    end
+    drain();
+  endtask
+
+  task automatic test_cn0();
+    real cn0_list[6] = '{25.0, 30.0, 35.0, 40.0, 45.0, 50.0};
+    real worst = 0.0;
+    for (int c = 0; c < 6; c++) begin
+      signal sg = new(c, 20 + c);
+      int avg = (c < 2) ? 10 : 8;
+      int windows = 0;
+      real m2 = 0.0;
+      real m4 = 0.0;
+      int n = 0;
+      // sigma such that 2 sigma^2 = A^2 / (C/N0 * 1 ms)
+      real snr = $pow(10.0, cn0_list[c] / 10.0) * 1.0e-3;
+      shadow_t sh = settings(0, 0, 20, 13107, 3, 4, 2, 7680, avg, 2, 0, 0, 0, 0);
+      sg.amplitude = 8000.0;
+      sg.sigma = sg.amplitude / $sqrt(2.0 * snr);
+      send_chctl(CMD_CONFIGURE, c, 0, sh);
+      send_chctl(CMD_START, c, 20 + c, sh);
+      for (int k = 0; k < 2 * (1 << avg); k++) begin
+        event_t e = sg.next_dump(EV_DUMP);
+        real p;
+        send_event(e);
+        // double-precision M2M4 on the same prompts
+        p = $pow(real'($signed(e.sums[TAP_P].i)), 2) + $pow(real'($signed(e.sums[TAP_P].q)), 2);
+        m2 += p;
+        m4 += p * p;
+        n++;
+        if (n == (1 << avg)) begin
+          real pd = $sqrt(2.0 * (m2 / n) * (m2 / n) - m4 / n);
+          real ref_db = 10.0 * $log10(pd / (m2 / n - pd) / 1.0e-3);
+          real got_db = real'(last_out.lock.cn0) / 256.0;
+          real err = got_db - ref_db;
+          if (err < 0) err = -err;
+          if (err > worst) worst = err;
+          $display("cn0: true %5.1f dB-Hz, reference %7.3f, unit %7.3f, difference %6.3f dB",
+                   cn0_list[c], ref_db, got_db, got_db - ref_db);
+          check(err < 0.05, $sformatf("C/N0 within 0.05 dB of double precision at %0.1f dB-Hz",
+                                      cn0_list[c]));
+          m2 = 0.0;
+          m4 = 0.0;
+          n = 0;
+          windows++;
+        end
+      end
+      check(windows == 2, "two estimates");
+    end
+    $display("cn0: largest difference to double precision %0.4f dB", worst);
+    drain();
+  endtask
+
+  task automatic test_bitsync(input int runs);
+    for (int run = 0; run < runs; run++) begin
+      int     c = run % CHANNELS;
+      signal  sg = new(c, run);
+      shadow_t sh = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 1, 12, 6, 20);
+      int     declared = -1;
+      int     symbols = 0;
+      sg.bit_periods = 20;
+      sg.bit_offset  = $urandom_range(19);
+      sg.true_offset = $urandom_range(19);
+      sg.sigma       = 1000.0;
+      sg.amplitude   = 4000.0;
+      send_chctl(CMD_CONFIGURE, c, 0, sh);
+      send_chctl(CMD_START, c, run, sh);
+      got_sym.delete();
+      for (int k = 0; k < 1500; k++) begin
+        send_event(sg.next_dump(EV_DUMP));
+        if (last_out.lock.sync_valid) begin
+          check(declared < 0, "bit sync declared once");
+          declared = k;
+          check(int'(last_out.lock.sync_delta) == sg.true_offset,
+                $sformatf("bit sync delta %0d, expected %0d", last_out.lock.sync_delta,
+                          sg.true_offset));
+        end
+        if (k % 97 == 0) begin
+          event_t t = make_event(EV_TICK, c, run, sg.sidx, 0, 0, 0);
+          send_event(t);
+        end
+      end
+      check(declared >= 0, "bit sync declared");
+      drain();
+      // every symbol starts at a data bit edge, and its sign is the bit's
+      foreach (got_sym[k]) begin
+        longint start = longint'(got_sym[k][1][47:0]);
+        int e = int'((start - 1000) / SAMPLES_PER_MS);
+        check(got_sym[k][3][9:0] == 20, "symbol of 20 periods");
+        check(sg.true_index(e) == 0, $sformatf("symbol %0d starts at true index 0", k));
+        symbols++;
+      end
+      check(symbols > 10, $sformatf("symbol records after bit sync (%0d)", symbols));
+      $display("bitsync run %0d: edge offset %0d, declared at dump %0d, %0d symbols", run,
+               sg.true_offset, declared, symbols);
+    end
+  endtask
+
+  task automatic load_code(input int base, input bit code[]);
+    for (int w = 0; w < (code.size() + 63) / 64; w++) begin
+      logic [63:0] word = {$urandom, $urandom};
+      for (int b = 0; b < 64; b++) begin
+        if (w * 64 + b < code.size()) word[b] = code[w*64+b];
+      end
+      codemem[base+w] = word;
+      model.code_word(base + w, word);
+    end
+  endtask
+
+  // Secondary sync. Kind 0: random code, 1: code 00010 with data in every
+  // period, 2: the same with sign errors, 3: code 01 without data, where both
+  // rotations always match and sync must never be declared.
+  task automatic test_secsync(input int sec_len, input int kind, input int runs);
+    for (int run = 0; run < runs; run++) begin
+      int      c = run % CHANNELS;
+      signal   sg = new(c, 100 + run);
+      int      base = 100 + 20 * run;
+      shadow_t sh;
+      int      declared = -1;
+      int      dumps = (kind == 2) ? 2000 : 400;
+      sg.sec_len = sec_len;
+      sg.code = new[sec_len];
+      foreach (sg.code[i]) begin
+        case (kind)
+          0:       sg.code[i] = 1'($urandom_range(1));
+          3:       sg.code[i] = (i == 1);
+          default: sg.code[i] = (i == 3);
+        endcase
+      end
+      sg.flip_each_period = (kind == 1 || kind == 2);
+      sg.true_offset = $urandom_range(sec_len - 1);
+      sg.bit_offset  = $urandom_range(sec_len - 1);
+      load_code(base, sg.code);
+      sh = settings(0, base, sec_len, 13107, 3, 4, 2, 7680, 4, 0, 2, 0, 0, 0);
+      send_chctl(CMD_CONFIGURE, c, 0, sh);
+      send_chctl(CMD_START, c, 100 + run, sh);
+      for (int k = 0; k < dumps; k++) begin
+        event_t e;
+        // a clean first window with one sign error, noisy windows after it
+        sg.sigma = (kind == 2 && k >= 32) ? 2100.0 : 200.0;
+        e = sg.next_dump(EV_DUMP);
+        if (kind == 2 && k == 5) begin
+          e.sums[TAP_P].i = -e.sums[TAP_P].i;
+          e.sums[TAP_P].q = -e.sums[TAP_P].q;
+        end
+        send_event(e);
+        if (last_out.lock.sync_valid) begin
+          check(declared < 0, "secondary sync declared once");
+          declared = k;
+          check(int'(last_out.lock.sync_delta) == sg.true_offset,
+                $sformatf("secondary sync rotation %0d, expected %0d",
+                          last_out.lock.sync_delta, sg.true_offset));
+        end
+      end
+      if (kind == 3) begin
+        check(declared < 0, "ambiguous code never declares sync");
+      end else begin
+        check(declared >= 0, "secondary sync declared");
+      end
+      if (kind == 2) check(declared > 31, "a window with sign errors keeps collecting");
+      $display("secsync S=%0d kind %0d run %0d: rotation %0d declared at dump %0d", sec_len,
+               kind, run, sg.true_offset, declared);
+      drain();
+    end
+    $display("secsync S=%0d: %0.1f clocks per search", sec_len,
+             real'(search_clocks) / real'(search_count));
+  endtask
+
+  task automatic test_slip();
+    signal   sg = new(2, 9);
+    shadow_t sh = settings(0, 0, 20, 13107, 1, 3, 2, 7680, 4, 0, 0, 0, 0, 0);
+    send_chctl(CMD_CONFIGURE, 2, 0, sh);
+    send_chctl(CMD_START, 2, 9, sh);
+    sg.sigma = 100.0;
+    for (int k = 0; k < 50; k++) send_event(sg.next_dump(EV_DUMP));
+    check(last_out.lock.pll_lock && !last_out.lock.cycle_slip, "locked, no slip");
+    send_event(make_event(EV_TICK, 2, 9, sg.sidx, 0, 0, 0));
+    check(!last_out.lock.cycle_slip, "tick without slip");
+    sg.phase += PI / 2.0;
+    send_event(sg.next_dump(EV_DUMP));
+    check(last_out.lock.cycle_slip, "quarter-cycle jump sets cycle_slip");
+    for (int k = 0; k < 5; k++) send_event(sg.next_dump(EV_DUMP));
+    check(last_out.lock.cycle_slip, "cycle_slip sticky");
+    send_event(make_event(EV_TICK, 2, 9, sg.sidx, 0, 0, 0));
+    check(last_out.lock.cycle_slip, "tick carries the slip");
+    send_event(sg.next_dump(EV_DUMP));
+    check(!last_out.lock.cycle_slip, "cleared after the tick");
+    // exactly 45 degrees between dumps is not a slip, a little more is
+    sg.sigma = 0.0;
+    sg.phase = 0.0;
+    for (int k = 0; k < 20; k++) send_event(sg.next_dump(EV_DUMP));
+    send_event(make_event(EV_TICK, 2, 9, sg.sidx, 0, 0, 0));
+    check(last_out.lock.pll_lock, "locked again");
+    sg.phase = PI / 4.0;
+    send_event(sg.next_dump(EV_DUMP));
+    check(!last_out.lock.cycle_slip, "a jump of exactly 45 degrees is no slip");
+    sg.phase = PI / 4.0 + PI / 4.0 + 0.01;
+    send_event(sg.next_dump(EV_DUMP));
+    check(last_out.lock.cycle_slip, "a jump past 45 degrees is a slip");
+    drain();
+  endtask
+
+  // Pair mode: data dumps make symbols, pilot dumps do not
+  task automatic test_pair();
+    signal   sg = new(3, 40);
+    shadow_t sh = settings(1, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 0, 0, 0, 4);
+    int      data_dumps = 0;
+    send_chctl(CMD_CONFIGURE, 3, 0, sh);
+    send_chctl(CMD_START, 3, 40, sh);
+    got_sym.delete();
+    for (int k = 0; k < 120; k++) begin
+      event_t e = sg.next_dump(EV_DUMP);
+      send_event(e);
+      if (k % 2 == 1) begin
+        event_t d = make_event(EV_DATA_DUMP, 3, 40, sg.sidx, 2, (k == 1), 0);
+        send_event(d);
+        data_dumps++;
+      end
+    end
+    drain();
+    check(got_sym.size() == (data_dumps - 1) / 2, $sformatf("pair symbols %0d", got_sym.size()));
+  endtask
+
+  // Random mix over all channels with interleaved ticks and restarts
+  task automatic test_mix(input int events);
+    signal sg[CHANNELS];
+    for (int c = 0; c < CHANNELS; c++) begin
+      int mode = $urandom_range(2);
+      int len = (mode == 2) ? $urandom_range(1, 40) : 20;
+      shadow_t sh;
+      sg[c] = new(c, 60 + c);
+      sg[c].sec_len = len;
+      sg[c].code = new[len];
+      foreach (sg[c].code[i]) sg[c].code[i] = 1'($urandom_range(1));
+      sg[c].sigma = 1500.0;
+      sg[c].bit_periods = (mode == 1) ? 20 : 0;
+      sg[c].true_offset = $urandom_range(len - 1);
+      sg[c].phase_step = 0.02 * real'(c);
+      load_code(2000 + 20 * c, sg[c].code);
+      sh = settings(1'($urandom_range(1)), 2000 + 20 * c, len, $urandom_range(16383),
+                    $urandom_range(6), $urandom_range(15), $urandom_range(7), 7680,
+                    $urandom_range(1, 4), $urandom_range(3), mode, $urandom_range(3, 10),
+                    $urandom_range(3), $urandom_range(0, 20));
+      send_chctl(CMD_CONFIGURE, c, 0, sh);
+      send_chctl(CMD_START, c, sg[c].session, sh);
+    end
+    for (int k = 0; k < events; k++) begin
+      int c = $urandom_range(CHANNELS - 1);
+      int pick = $urandom_range(99);
+      if (pick < 70) begin
+        event_t e = sg[c].next_dump(EV_DUMP);
+        if ($urandom_range(9) == 0) e.periods = INTEG_W'($urandom_range(1, 4));
+        if ($urandom_range(30) == 0) e.partial = 1'b1;
+        send_event(e);
+      end else if (pick < 85) begin
+        event_t d = make_event(EV_DATA_DUMP, c, sg[c].session, sg[c].sidx,
+                               $urandom_range(1, 4), 0, 0);
+        send_event(d);
+      end else if (pick < 97) begin
+        send_event(make_event(EV_TICK, c, sg[c].session, sg[c].sidx, 0, 0, 0));
+      end else if (pick < 98) begin
+        shadow_t sh = settings(1'($urandom_range(1)), 2000 + 20 * c, sg[c].sec_len,
+                               $urandom_range(16383), $urandom_range(6), $urandom_range(15),
+                               $urandom_range(7), 7680, $urandom_range(1, 4), 3,
+                               $urandom_range(2), 5, 1, $urandom_range(1, 20));
+        sg[c].session = (sg[c].session + 1) % 256;
+        send_chctl(CMD_CONFIGURE, c, 0, sh);
+        send_chctl(CMD_START, c, sg[c].session, sh);
+      end else begin
+        send_chctl(($urandom_range(1) != 0) ? CMD_STOP : CMD_NCO_WRITE, c,
+                   sg[c].session, '0);
+        send_event(make_event(EV_TICK, c, sg[c].session ^ 1, sg[c].sidx, 0, 0, 0));
+      end
+    end
+    drain();
+  endtask
+
+  // Reset with events queued and outputs stalled, a command held across it
+  task automatic test_reset();
+    chctl_t c;
+    test_mix(1500);
+    ready_percent = 0;
+    begin
+      signal sg = new(1, 60 + 1);
+      send_event(sg.next_dump(EV_DUMP));
+      send_event(sg.next_dump(EV_DUMP));
+      @(posedge clk);
+      ev       <= sg.next_dump(EV_DUMP);
+      ev_valid <= 1'b1;
+    end
+    repeat (30) @(posedge clk);
+    check(int'(u_dut.state_r) != 0 && dump_valid, "unit busy and stalled before reset");
+    c        = random_chctl();
+    c.op     = CMD_CONFIGURE;
+    c.channel = ch_t'(5);
+    c.shadow = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 0, 0, 0, 20);
+    rst_n       <= 1'b0;
+    ev_valid    <= 1'b0;
+    chctl       <= c;
+    chctl_valid <= 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      check(!chctl_ready && !ev_ready, "no transfer accepted in reset");
+    end
+    exp_dump.delete();
+    exp_tick.delete();
+    exp_sym.delete();
+    model = new();
+    ready_percent = 70;
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!chctl_ready);
+    chctl_valid <= 1'b0;
+    model.control(c);
+    check(!dump_valid && !tick_valid && !sym_valid, "outputs empty after reset");
+    test_mix(1500);
+  endtask
+
+  // Back-to-back dumps with a 1,024-chip search per 32 signs on every channel
+  task automatic test_rate();
+    signal  sg[CHANNELS];
+    longint start;
+    int     events = 0;
+    real    per_event;
+    gap_max = 0;
+    ready_percent = 100;
+    for (int c = 0; c < CHANNELS; c++) begin
+      shadow_t sh;
+      sg[c] = new(c, 80 + c);
+      sg[c].sec_len = 1024;
+      sg[c].code = new[1024];
+      foreach (sg[c].code[i]) sg[c].code[i] = 1'($urandom_range(1));
+      sg[c].sigma = 20000.0;
+      load_code(4000 + 16 * c, sg[c].code);
+      sh = settings(0, 4000 + 16 * c, 1024, 13107, 3, 4, 2, 7680, 4, 0, 2, 0, 0, 0);
+      send_chctl(CMD_CONFIGURE, c, 0, sh);
+      send_chctl(CMD_START, c, sg[c].session, sh);
+    end
+    start = cycle;
+    for (int k = 0; k < 32 * 4; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        send_event(sg[c].next_dump(EV_DUMP));
+        events++;
+      end
+    end
+    drain();
+    per_event = real'(cycle - start) / real'(events);
+    $display("rate: %0d events in %0d clocks, %0.1f clocks per event, %0d searches", events,
+             cycle - start, per_event, model.searches);
+    check(per_event <= 64.0, "sustained rate of one event every 64 clocks or better");
+    $display("rate: %0.1f clocks per search of 1,024 chips",
+             real'(search_clocks) / real'(search_count));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table check against the defining formulas
+  // ---------------------------------------------------------------------------
+  task automatic test_tables();
+    for (int m = 0; m < 256; m++) begin
+      check(longint'(dgn_lock_table_pkg::log_entry(8'(m))) == log_table[m],
+            $sformatf("LT[%0d]", m));
+      check(longint'(dgn_lock_table_pkg::exp_entry(8'(m))) == exp_table[m],
+            $sformatf("ET[%0d]", m));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    model       = new();
+    clk         = 1'b0;
+    cycle       = 0;
+    search_clocks = 0;
+    search_count = 0;
+    rst_n       = 1'b0;
+    ev_valid    = 1'b0;
+    chctl_valid = 1'b0;
+    ev          = random_event();
+    chctl       = random_chctl();
+    return_pipe = '0;
+    taken       = 0;
+    slot_phase  = $urandom_range(5);
+    gap_max     = 3;
+    ready_percent = 70;
+    foreach (codemem[i]) codemem[i] = {$urandom, $urandom};
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "mix";
+    case (test_name)
+      "pli": begin
+        test_tables();
+        test_pli();
+      end
+      "cn0":     test_cn0();
+      "bitsync": test_bitsync(4);
+      "secsync_long": test_secsync(300, 0, 3);
+      "secsync_short": begin
+        test_secsync(5, 1, 8);
+        test_secsync(5, 2, 4);
+        test_secsync(2, 3, 2);
+      end
+      "slip":    test_slip();
+      "symbols": test_pair();
+      "mix":     test_mix(6000);
+      "rate":    test_rate();
+      "reset":   test_reset();
+      default:   $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish($sformatf("lock_%s", test_name));
+  end
+
+endmodule

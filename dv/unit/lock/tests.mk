@@ -1,0 +1,19 @@
+# =============================================================================
+# tests.mk : dgn_lock unit tests
+# =============================================================================
+
+LOCK_SOURCES := rtl/common/common.f rtl/lock/lock.f dv/common/dgn_tb_pkg.sv \
+                dv/common/dgn_tb_watchdog.sv dv/unit/lock/tb_lock_model_pkg.sv \
+                dv/unit/lock/tb_lock.sv
+
+$(eval $(call verilator_build,lock,tb_lock,$(LOCK_SOURCES),))
+$(eval $(call verilator_run,lock_pli,lock,301,+TEST=pli))
+$(eval $(call verilator_run,lock_cn0,lock,302,+TEST=cn0))
+$(eval $(call verilator_run,lock_bitsync,lock,303,+TEST=bitsync))
+$(eval $(call verilator_run,lock_secsync_long,lock,304,+TEST=secsync_long))
+$(eval $(call verilator_run,lock_secsync_short,lock,305,+TEST=secsync_short))
+$(eval $(call verilator_run,lock_slip,lock,306,+TEST=slip))
+$(eval $(call verilator_run,lock_symbols,lock,307,+TEST=symbols))
+$(eval $(call verilator_run,lock_mix,lock,308,+TEST=mix))
+$(eval $(call verilator_run,lock_rate,lock,309,+TEST=rate))
+$(eval $(call verilator_run,lock_reset,lock,310,+TEST=reset))

@@ -1,0 +1,546 @@
+// =============================================================================
+// tb_timebase.sv : dgn_timebase unit testbench
+// =============================================================================
+
+/* verilator lint_off UNUSEDSIGNAL */  // random payload fields are passed through unread
+module tb_timebase #(
+    parameter int CHANNELS = 8,
+    parameter int STREAMS  = 2
+);
+
+  import dgn_pkg::*;
+  import dgn_tb_pkg::*;
+
+  localparam longint PERIOD = 524288;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  always #1.5275 clk = ~clk;
+
+  tick_cfg_t                         tick_cfg;
+  logic                              index_valid;
+  sidx_t                             index;
+  sidx_t                             next_index;
+  logic      [               15:0]   next_num;
+  logic      [       CHANNELS-1:0]   active;
+  stream_t   [       CHANNELS-1:0]   ch_stream;
+  logic      [        STREAMS-1:0]   running;
+  sidx_t     [        STREAMS-1:0]   start_index;
+  logic      [        STREAMS-1:0][1:0] decim;
+  blk_t      [        STREAMS-1:0]   wblock;
+  logic                              tick_valid;
+  logic                              tick_ready;
+  lock_event_t                       tick;
+  logic                              rec_valid;
+  logic                              rec_ready;
+  rec_t                              rec;
+  sidx_t                             marked_index;
+  logic      [               15:0]   marked_num;
+
+  dgn_timebase #(
+      .CHANNELS(CHANNELS),
+      .STREAMS (STREAMS)
+  ) u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_tick_cfg          (tick_cfg),
+      .i_index_valid       (index_valid),
+      .i_index             (index),
+      .o_next_tick_index   (next_index),
+      .o_next_tick_num     (next_num),
+      .i_active            (active),
+      .i_ch_stream         (ch_stream),
+      .i_stream_running    (running),
+      .i_stream_start_index(start_index),
+      .i_stream_decim      (decim),
+      .i_wblock            (wblock),
+      .i_tick_valid        (tick_valid),
+      .o_tick_ready        (tick_ready),
+      .i_tick              (tick),
+      .o_rec_valid         (rec_valid),
+      .i_rec_ready         (rec_ready),
+      .o_rec               (rec),
+      .o_marked_index      (marked_index),
+      .o_marked_num        (marked_num)
+  );
+
+  dgn_tb_watchdog #(.CYCLES(4_000_000)) u_watchdog (.i_clk(clk));
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the time base section
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int     num;
+    longint index;
+    bit     expected[CHANNELS];
+    bit     missing[CHANNELS];
+    bit     excluded[CHANNELS];
+    int     records;
+  } waiting_t;
+
+  waiting_t waiting[$];
+  rec_t     expect_rec[$];
+  longint   model_next;
+  int       model_num;
+  bit       model_active[CHANNELS];
+  int       markers_seen;
+  int       records_seen;
+  int       dropped;
+
+  function automatic rec_t marker_record(input waiting_t w);
+    rec_t r = '0;
+    logic [127:0] missing = '0;
+    logic [127:0] excluded = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      missing[c]  = w.missing[c];
+      excluded[c] = w.excluded[c];
+    end
+    r[0][7:0]   = 8'h02;
+    r[0][47:32] = 16'(w.records);
+    r[0][63:48] = 16'(w.num);
+    r[1]        = 64'(w.index);
+    r[2]        = missing[63:0];
+    r[3]        = missing[127:64];
+    r[4]        = excluded[63:0];
+    r[5]        = excluded[127:64];
+    return r;
+  endfunction
+
+  function automatic bit complete(input waiting_t w);
+    for (int c = 0; c < CHANNELS; c++) if (w.expected[c]) return 0;
+    return 1;
+  endfunction
+
+  // markers of completed ticks, oldest first, stopping at the first open one
+  function automatic void flush_markers();
+    while (waiting.size() != 0 && complete(waiting[0])) begin
+      expect_rec.push_back(marker_record(waiting[0]));
+      void'(waiting.pop_front());
+    end
+  endfunction
+
+  function automatic void model_instant(input longint idx);
+    if (!tick_cfg.enable || idx < model_next) return;
+    if (waiting.size() == 4) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (waiting[0].expected[c]) waiting[0].missing[c] = 1;
+        waiting[0].expected[c] = 0;
+      end
+      flush_markers();
+    end
+    begin
+      waiting_t w;
+      w.num     = model_num;
+      w.index   = model_next;
+      w.records = 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        w.expected[c] = active[c] && running[int'(ch_stream[c])];
+        w.missing[c]  = 0;
+        w.excluded[c] = 0;
+      end
+      waiting.push_back(w);
+    end
+    model_next += longint'(tick_cfg.period);
+    model_num = (model_num + 1) % 65536;
+    flush_markers();
+  endfunction
+
+  function automatic void model_latch(input lock_event_t t);
+    int c = int'(t.ev.channel);
+    foreach (waiting[k]) begin
+      if (waiting[k].num == int'(t.ev.tick_num)) begin
+        rec_t r = '0;
+        r[0] = {t.ev.tick_num, t.lock.cn0, 2'd0, t.lock.pair, t.lock.cycle_slip, t.lock.sec_sync,
+                t.lock.bit_sync, t.lock.fll_lock, t.lock.pll_lock, t.ev.session, 1'b0,
+                t.ev.channel, 8'h01};
+        r[1] = 64'(waiting[k].index);
+        r[2] = {t.ev.carr_cycles, t.ev.carr_phase};
+        r[3] = {t.ev.code_rate, t.ev.carr_rate};
+        r[4] = {18'd0, t.ev.chip_idx, t.ev.code_frac};
+        r[5][9:0]   = t.ev.sec_idx[0];
+        r[5][25:16] = t.ev.sec_idx[1];
+        r[5][36:32] = t.ev.integ_cnt[0];
+        r[5][44:40] = t.ev.integ_cnt[1];
+        r[5][63:48] = t.lock.pli;
+        r[6] = 64'(t.ev.epoch_cnt);
+        r[7] = 64'(t.ev.sidx);
+        expect_rec.push_back(r);
+        waiting[k].expected[c] = 0;
+        waiting[k].missing[c]  = 0;
+        waiting[k].excluded[c] = 0;
+        waiting[k].records++;
+        flush_markers();
+        return;
+      end
+    end
+    dropped++;
+  endfunction
+
+  function automatic void model_leave(input int c);
+    foreach (waiting[k]) begin
+      if (waiting[k].expected[c]) begin
+        waiting[k].expected[c] = 0;
+        waiting[k].missing[c]  = 1;
+      end
+    end
+    flush_markers();
+  endfunction
+
+  function automatic void model_stream_stop(input int s);
+    longint bound = longint'(start_index[s]) + (longint'(wblock[s]) << (10 + int'(decim[s])));
+    foreach (waiting[k]) begin
+      if (waiting[k].index >= bound) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (int'(ch_stream[c]) == s && waiting[k].expected[c]) begin
+            waiting[k].expected[c] = 0;
+            waiting[k].missing[c]  = 1;
+            waiting[k].excluded[c] = 1;
+          end
+        end
+      end
+    end
+    flush_markers();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output scoreboard
+  // ---------------------------------------------------------------------------
+  int ready_percent;
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) begin
+      check(expect_rec.size() != 0, "record with none expected");
+      if (expect_rec.size() != 0) begin
+        automatic rec_t e = expect_rec.pop_front();
+        check(rec == e, $sformatf("record type %0h num %0d: got %h exp %h", rec[0][7:0],
+                                  rec[0][63:48], rec, e));
+        if (rec[0][7:0] == 8'h02) markers_seen++;
+        else records_seen++;
+      end
+    end
+    rec_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  task automatic settle();
+    int limit = 0;
+    repeat (4) @(posedge clk);
+    while ((expect_rec.size() != 0 || rec_valid) && limit < 10000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(expect_rec.size() == 0, "every expected record written");
+  endtask
+
+  task automatic instant(input longint idx);
+    @(posedge clk);
+    index_valid <= 1'b1;
+    index       <= sidx_t'(idx);
+    @(posedge clk);
+    index_valid <= 1'b0;
+    index       <= sidx_t'($urandom);
+    model_instant(idx);
+    settle();
+    check(longint'(next_index) == model_next && int'(next_num) == model_num,
+          $sformatf("next tick %0d/%0d, model %0d/%0d", next_index, next_num, model_next,
+                    model_num));
+  endtask
+
+  function automatic lock_event_t random_latch(input int c, input int num);
+    logic [$bits(lock_event_t)-1:0] bits;
+    lock_event_t t;
+    for (int b = 0; b < $bits(lock_event_t); b++) bits[b] = 1'($urandom_range(1));
+    t = lock_event_t'(bits);
+    t.ev.kind     = EV_TICK;
+    t.ev.channel  = ch_t'(c);
+    t.ev.tick_num = 16'(num);
+    return t;
+  endfunction
+
+  task automatic latch(input int c, input int num);
+    lock_event_t t = random_latch(c, num);
+    @(posedge clk);
+    tick       <= t;
+    tick_valid <= 1'b1;
+    do @(posedge clk); while (!tick_ready);
+    tick_valid <= 1'b0;
+    model_latch(t);
+    settle();
+  endtask
+
+  task automatic set_active(input int c, input bit value);
+    @(posedge clk);
+    active[c] <= value;
+    @(posedge clk);
+    if (!value && model_active[c]) model_leave(c);
+    model_active[c] = value;
+    settle();
+  endtask
+
+  task automatic stop_stream(input int s, input longint block);
+    @(posedge clk);
+    wblock[s] <= blk_t'(block);
+    @(posedge clk);
+    running[s] <= 1'b0;
+    @(posedge clk);
+    model_stream_stop(s);
+    settle();
+  endtask
+
+  function automatic longint tick_index(input int k);
+    return longint'(tick_cfg.phase) + longint'(k) * longint'(tick_cfg.period);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // arrival at exactly the tick index, two channels latching
+  task automatic test_ticks();
+    for (int c = 0; c < 2; c++) set_active(c, 1);
+    for (int k = 0; k < 4; k++) begin
+      instant(tick_index(k) - 1);
+      check(int'(next_num) == k, "no arrival one instant early");
+      instant(tick_index(k));
+      check(int'(next_num) == k + 1, "arrival at the tick index");
+      latch(1, k);
+      latch(0, k);
+      check(marked_num == 16'(k) && longint'(marked_index) == tick_index(k), "last marked tick");
+    end
+    // no channel active: marker at once, empty masks
+    for (int c = 0; c < 2; c++) set_active(c, 0);
+    instant(tick_index(4) + 5);
+    check(int'(marked_num) == 4, "marker of a tick with no channels");
+  endtask
+
+  // channels of different lags: latches of a later tick come first
+  task automatic test_lags();
+    for (int c = 0; c < 4; c++) set_active(c, 1);
+    instant(tick_index(0));
+    latch(0, 0);
+    instant(tick_index(1));
+    latch(0, 1);
+    latch(1, 1);
+    latch(1, 0);
+    latch(2, 0);
+    instant(tick_index(2));
+    latch(2, 1);
+    latch(3, 1);
+    check(markers_seen == 0, "marker 1 waits for tick 0");
+    latch(3, 0);
+    check(markers_seen == 2, "markers 0 and 1 after the slow channel");
+    for (int c = 0; c < 4; c++) latch(c, 2);
+    check(markers_seen == 3, "marker 2");
+  endtask
+
+  // a channel started after a tick arrived is not expected for it
+  task automatic test_late_start();
+    set_active(0, 1);
+    instant(tick_index(0));
+    set_active(1, 1);
+    latch(0, 0);
+    check(markers_seen == 1, "tick 0 marked without the late channel");
+    instant(tick_index(1));
+    latch(0, 1);
+    check(markers_seen == 1, "tick 1 waits for the late channel");
+    latch(1, 1);
+    check(markers_seen == 2, "tick 1 marked");
+  endtask
+
+  // a stopped channel goes to the missing mask
+  task automatic test_stop();
+    for (int c = 0; c < 3; c++) set_active(c, 1);
+    instant(tick_index(0));
+    latch(0, 0);
+    latch(2, 0);
+    set_active(1, 0);
+    check(markers_seen == 1, "marker after the channel stopped");
+    instant(tick_index(1));
+    latch(0, 1);
+    latch(2, 1);
+    check(markers_seen == 2, "stopped channel not expected later");
+  endtask
+
+  // a disabled stream excludes its channels from ticks past its last block
+  task automatic test_stream();
+    ch_stream[2] = 2'd1;
+    ch_stream[3] = 2'd1;
+    for (int c = 0; c < 4; c++) set_active(c, 1);
+    instant(tick_index(0));
+    instant(tick_index(1));
+    // stream 1 stops with its first incomplete block between ticks 0 and 1
+    stop_stream(1, ((tick_index(0) + 16384 - longint'(start_index[1])) >> (10 + int'(decim[1]))));
+    latch(2, 0);
+    latch(3, 0);
+    check(markers_seen == 0, "tick 0 still waits for channels 0 and 1");
+    latch(0, 0);
+    latch(1, 0);
+    check(markers_seen == 1, "tick 0 marked with every channel latched");
+    latch(0, 1);
+    latch(1, 1);
+    check(markers_seen == 2, "ticks 0 and 1 marked, stream 1 excluded from tick 1");
+    instant(tick_index(2));
+    latch(0, 2);
+    latch(1, 2);
+    check(markers_seen == 3, "stopped stream not expected at a later tick");
+  endtask
+
+  // a fifth tick marks the oldest at once
+  task automatic test_fifth();
+    for (int c = 0; c < 2; c++) set_active(c, 1);
+    for (int k = 0; k < 4; k++) begin
+      instant(tick_index(k));
+      latch(0, k);
+    end
+    check(markers_seen == 0, "four ticks wait for channel 1");
+    instant(tick_index(4));
+    check(markers_seen == 1, "fifth tick marks the oldest");
+    latch(1, 0);
+    check(dropped == 1, "a latch of a marked tick is dropped");
+    latch(0, 4);
+    for (int k = 1; k < 5; k++) latch(1, k);
+    check(markers_seen == 5, "all ticks marked in order");
+  endtask
+
+  // random arrivals, lags, stops and restarts
+  typedef struct {
+    int c;
+    int k;
+  } pending_t;
+
+  task automatic test_random(input int ticks);
+    pending_t pend[$];
+    for (int c = 0; c < CHANNELS; c++) begin
+      ch_stream[c] = stream_t'($urandom_range(STREAMS - 1));
+      set_active(c, 1'($urandom_range(3) != 0));
+    end
+    for (int k = 0; k < ticks; k++) begin
+      instant(tick_index(k) + 8 * $urandom_range(3));
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (active[c] && running[int'(ch_stream[c])]) pend.push_back('{c: c, k: k});
+      end
+      // latch a random subset of what is owed, oldest most likely
+      for (int n = $urandom_range(pend.size()); n > 0 && pend.size() != 0; n--) begin
+        int pick = $urandom_range(pend.size() - 1) / ($urandom_range(1) + 1);
+        pending_t p = pend[pick];
+        pend.delete(pick);
+        if (active[p.c]) latch(p.c, p.k);
+      end
+      if ($urandom_range(7) == 0) begin
+        int c = $urandom_range(CHANNELS - 1);
+        set_active(c, !active[c]);
+        // a stopped channel owes no more latches
+        for (int n = pend.size() - 1; n >= 0; n--) begin
+          if (pend[n].c == c) pend.delete(n);
+        end
+      end
+    end
+    // everything owed, then enough empty ticks to flush
+    while (pend.size() != 0) begin
+      pending_t p = pend.pop_front();
+      if (active[p.c]) latch(p.c, p.k);
+    end
+    check(waiting.size() == 0, "every tick marked");
+    $display("random: %0d markers, %0d measurement records, %0d dropped latches", markers_seen,
+             records_seen, dropped);
+  endtask
+
+  // reset with ticks waiting and a latch held across it
+  task automatic test_reset();
+    for (int c = 0; c < 4; c++) set_active(c, 1);
+    instant(tick_index(0));
+    instant(tick_index(1));
+    latch(0, 0);
+    check(markers_seen == 0, "two ticks waiting before reset");
+    @(posedge clk);
+    tick       <= random_latch(1, 0);
+    tick_valid <= 1'b1;
+    rst_n      <= 1'b0;
+    ready_percent = 0;
+    @(posedge clk);
+    repeat (4) begin
+      check(!tick_ready, "no latch accepted in reset");
+      @(posedge clk);
+      check(!rec_valid, "no record offered in reset");
+    end
+    waiting.delete();
+    expect_rec.delete();
+    model_next = longint'(tick_cfg.phase);
+    model_num  = 0;
+    rst_n <= 1'b1;
+    ready_percent = 60;
+    do @(posedge clk); while (!tick_ready);
+    tick_valid <= 1'b0;
+    dropped++;
+    settle();
+    check(longint'(next_index) == longint'(tick_cfg.phase) && next_num == 0 && marked_num == 0,
+          "tick sequence restarts after reset");
+    for (int k = 0; k < 3; k++) begin
+      instant(tick_index(k));
+      for (int c = 0; c < 4; c++) latch(c, k);
+    end
+    check(markers_seen == 3, "three markers after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  string test_name;
+
+  initial begin
+    clk         = 1'b0;
+    rst_n       = 1'b0;
+    index_valid = 1'b0;
+    index       = '0;
+    tick_valid  = 1'b0;
+    tick        = random_latch(0, 0);
+    active      = '0;
+    running     = '1;
+    model_next  = 0;
+    model_num   = 0;
+    dropped     = 0;
+    markers_seen = 0;
+    records_seen = 0;
+    ready_percent = 60;
+    for (int c = 0; c < CHANNELS; c++) begin
+      ch_stream[c]    = stream_t'(0);
+      model_active[c] = 0;
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      start_index[s] = sidx_t'(8 * $urandom_range(1000));
+      decim[s]       = 2'($urandom_range(3));
+      wblock[s]      = '0;
+    end
+    tick_cfg.enable = 1'b0;
+    tick_cfg.phase  = sidx_t'(8 * (1000 + longint'($urandom_range(1000))));
+    tick_cfg.period = 32'(PERIOD + 8 * $urandom_range(100));
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    check(longint'(next_index) == longint'(tick_cfg.phase) && next_num == 0,
+          "next tick is tick 0 while disabled");
+    tick_cfg.enable = 1'b1;
+    model_next = longint'(tick_cfg.phase);
+    repeat (2) @(posedge clk);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    case (test_name)
+      "ticks":      test_ticks();
+      "lags":       test_lags();
+      "late_start": test_late_start();
+      "stop":       test_stop();
+      "stream":     test_stream();
+      "fifth":      test_fifth();
+      "random":     test_random(60);
+      "reset":      test_reset();
+      default:      $fatal(1, "unknown test %s", test_name);
+    endcase
+    settle();
+    finish($sformatf("timebase_%s", test_name));
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+# =============================================================================
+# tests.mk : dgn_timebase unit tests
+# =============================================================================
+
+TIMEBASE_SOURCES := rtl/common/common.f rtl/timebase/timebase.f dv/common/dgn_tb_pkg.sv \
+                    dv/common/dgn_tb_watchdog.sv dv/unit/timebase/tb_timebase.sv
+
+$(eval $(call verilator_build,timebase,tb_timebase,$(TIMEBASE_SOURCES),))
+$(eval $(call verilator_run,timebase_ticks,timebase,401,+TEST=ticks))
+$(eval $(call verilator_run,timebase_lags,timebase,402,+TEST=lags))
+$(eval $(call verilator_run,timebase_late_start,timebase,403,+TEST=late_start))
+$(eval $(call verilator_run,timebase_stop,timebase,404,+TEST=stop))
+$(eval $(call verilator_run,timebase_stream,timebase,405,+TEST=stream))
+$(eval $(call verilator_run,timebase_fifth,timebase,406,+TEST=fifth))
+$(eval $(call verilator_run,timebase_random,timebase,407,+TEST=random))
+$(eval $(call verilator_run,timebase_reset,timebase,409,+TEST=reset))
+
+$(eval $(call verilator_build,timebase_wide,tb_timebase,$(TIMEBASE_SOURCES),-GCHANNELS=128 -GSTREAMS=4))
+$(eval $(call verilator_run,timebase_random_wide,timebase_wide,408,+TEST=random))

@@ -1,0 +1,1 @@
+rtl/timebase/dgn_timebase.sv
