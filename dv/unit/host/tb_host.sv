@@ -1,0 +1,1498 @@
+// =============================================================================
+// tb_host.sv : host interface unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_host;
+
+  import dgn_pkg::*;
+  import dgn_reg_pkg::*;
+
+  parameter int CHANNELS    = 64;
+  parameter int STREAMS     = 4;
+  parameter int SAMPLE_BITS = 4;
+  parameter int FFT_MAX     = 8192;
+
+  localparam int     WATCHDOG_CYCLES = 400000;
+  localparam int     CM_LATENCY      = 3;
+  localparam int     RINGS           = 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, bookkeeping
+  // ---------------------------------------------------------------------------
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+  int unsigned     errors;
+  string           test_name;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  dgn_tb_watchdog #(
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .i_clk(clk)
+  );
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+  endfunction
+
+  function automatic void check32(string what, logic [31:0] got, logic [31:0] exp);
+    if (got !== exp) fail($sformatf("%s: got %h expected %h", what, got, exp));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DUT ports
+  // ---------------------------------------------------------------------------
+  logic                      axil_awvalid;
+  logic                      axil_awready;
+  logic [19:0]               axil_awaddr;
+  logic                      axil_wvalid;
+  logic                      axil_wready;
+  logic [31:0]               axil_wdata;
+  logic [3:0]                axil_wstrb;
+  logic                      axil_bvalid;
+  logic                      axil_bready;
+  logic [1:0]                axil_bresp;
+  logic                      axil_arvalid;
+  logic                      axil_arready;
+  logic [19:0]               axil_araddr;
+  logic                      axil_rvalid;
+  logic                      axil_rready;
+  logic [31:0]               axil_rdata;
+  logic [1:0]                axil_rresp;
+
+  logic                      axi_awvalid;
+  logic                      axi_awready;
+  logic [3:0]                axi_awid;
+  logic [39:0]               axi_awaddr;
+  logic [7:0]                axi_awlen;
+  logic [2:0]                axi_awsize;
+  logic [1:0]                axi_awburst;
+  logic [3:0]                axi_awcache;
+  logic [2:0]                axi_awprot;
+  logic                      axi_wvalid;
+  logic                      axi_wready;
+  logic [63:0]               axi_wdata;
+  logic [7:0]                axi_wstrb;
+  logic                      axi_wlast;
+  logic                      axi_bvalid;
+  logic                      axi_bready;
+  logic [3:0]                axi_bid;
+  logic [1:0]                axi_bresp;
+  logic                      irq;
+
+  logic                      source;
+  logic                      backpressure;
+  stream_cfg_t [STREAMS-1:0] stream_cfg;
+  tick_cfg_t                 tick_cfg;
+  sidx_t                     index;
+  sidx_t                     offset;
+  logic                      offset_valid;
+  logic [STREAMS-1:0]        gap_pulse;
+  logic [STREAMS-1:0]        stream_running;
+  sidx_t [STREAMS-1:0]       stream_start_index;
+  blk_t [STREAMS-1:0]        wblock;
+  logic                      cmd_valid;
+  logic                      cmd_ready;
+  cmd_t                      cmd;
+  logic                      cmd_refused;
+  logic                      rb_valid;
+  ch_t                       rb_channel;
+  logic [15:0][31:0]         rb_words;
+  ch_status_t [CHANNELS-1:0] ch_status;
+  logic [CHANNELS-1:0]       overrun_pulse;
+  logic [47:0]               util_busy;
+  logic [47:0]               util_elapsed;
+  logic                      util_clear;
+  sidx_t                     marked_index;
+  logic [15:0]               marked_num;
+  logic                      irq_overrun;
+  logic                      irq_readback;
+  logic [2:0]                src_valid;
+  logic [2:0]                src_ready;
+  rec_t [2:0]                src_rec;
+  logic                      cm_valid;
+  logic                      cm_ready;
+  logic                      cm_we;
+  logic [CODEMEM_AW-1:0]     cm_addr;
+  logic [63:0]               cm_wdata;
+  logic                      cm_rvalid;
+  logic [63:0]               cm_rdata;
+
+  dgn_host #(
+      .CHANNELS   (CHANNELS),
+      .STREAMS    (STREAMS),
+      .SAMPLE_BITS(SAMPLE_BITS),
+      .FFT_MAX    (FFT_MAX)
+  ) u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_axil_awvalid      (axil_awvalid),
+      .o_axil_awready      (axil_awready),
+      .i_axil_awaddr       (axil_awaddr),
+      .i_axil_wvalid       (axil_wvalid),
+      .o_axil_wready       (axil_wready),
+      .i_axil_wdata        (axil_wdata),
+      .i_axil_wstrb        (axil_wstrb),
+      .o_axil_bvalid       (axil_bvalid),
+      .i_axil_bready       (axil_bready),
+      .o_axil_bresp        (axil_bresp),
+      .i_axil_arvalid      (axil_arvalid),
+      .o_axil_arready      (axil_arready),
+      .i_axil_araddr       (axil_araddr),
+      .o_axil_rvalid       (axil_rvalid),
+      .i_axil_rready       (axil_rready),
+      .o_axil_rdata        (axil_rdata),
+      .o_axil_rresp        (axil_rresp),
+      .o_axi_awvalid       (axi_awvalid),
+      .i_axi_awready       (axi_awready),
+      .o_axi_awid          (axi_awid),
+      .o_axi_awaddr        (axi_awaddr),
+      .o_axi_awlen         (axi_awlen),
+      .o_axi_awsize        (axi_awsize),
+      .o_axi_awburst       (axi_awburst),
+      .o_axi_awcache       (axi_awcache),
+      .o_axi_awprot        (axi_awprot),
+      .o_axi_wvalid        (axi_wvalid),
+      .i_axi_wready        (axi_wready),
+      .o_axi_wdata         (axi_wdata),
+      .o_axi_wstrb         (axi_wstrb),
+      .o_axi_wlast         (axi_wlast),
+      .i_axi_bvalid        (axi_bvalid),
+      .o_axi_bready        (axi_bready),
+      .i_axi_bid           (axi_bid),
+      .i_axi_bresp         (axi_bresp),
+      .o_irq               (irq),
+      .o_source            (source),
+      .o_backpressure      (backpressure),
+      .o_stream_cfg        (stream_cfg),
+      .o_tick_cfg          (tick_cfg),
+      .i_index             (index),
+      .i_offset            (offset),
+      .i_offset_valid      (offset_valid),
+      .i_gap_pulse         (gap_pulse),
+      .i_stream_running    (stream_running),
+      .i_stream_start_index(stream_start_index),
+      .i_wblock            (wblock),
+      .o_cmd_valid         (cmd_valid),
+      .i_cmd_ready         (cmd_ready),
+      .o_cmd               (cmd),
+      .i_cmd_refused       (cmd_refused),
+      .i_rb_valid          (rb_valid),
+      .i_rb_channel        (rb_channel),
+      .i_rb_words          (rb_words),
+      .i_ch_status         (ch_status),
+      .i_overrun_pulse     (overrun_pulse),
+      .i_util_busy         (util_busy),
+      .i_util_elapsed      (util_elapsed),
+      .o_util_clear        (util_clear),
+      .i_marked_index      (marked_index),
+      .i_marked_num        (marked_num),
+      .i_irq_overrun       (irq_overrun),
+      .i_irq_readback      (irq_readback),
+      .i_tb_rec_valid      (src_valid[0]),
+      .o_tb_rec_ready      (src_ready[0]),
+      .i_tb_rec            (src_rec[0]),
+      .i_err_rec_valid     (src_valid[1]),
+      .o_err_rec_ready     (src_ready[1]),
+      .i_err_rec           (src_rec[1]),
+      .i_sym_rec_valid     (src_valid[2]),
+      .o_sym_rec_ready     (src_ready[2]),
+      .i_sym_rec           (src_rec[2]),
+      .o_cm_valid          (cm_valid),
+      .i_cm_ready          (cm_ready),
+      .o_cm_we             (cm_we),
+      .o_cm_addr           (cm_addr),
+      .o_cm_wdata          (cm_wdata),
+      .i_cm_rvalid         (cm_rvalid),
+      .i_cm_rdata          (cm_rdata)
+  );
+
+  tb_axi_mem u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(axi_awvalid),
+      .o_awready(axi_awready),
+      .i_awid   (axi_awid),
+      .i_awaddr (axi_awaddr),
+      .i_awlen  (axi_awlen),
+      .i_awsize (axi_awsize),
+      .i_awburst(axi_awburst),
+      .i_awcache(axi_awcache),
+      .i_awprot (axi_awprot),
+      .i_wvalid (axi_wvalid),
+      .o_wready (axi_wready),
+      .i_wdata  (axi_wdata),
+      .i_wstrb  (axi_wstrb),
+      .i_wlast  (axi_wlast),
+      .o_bvalid (axi_bvalid),
+      .i_bready (axi_bready),
+      .o_bid    (axi_bid),
+      .o_bresp  (axi_bresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset-time checks on the ready signals
+  // ---------------------------------------------------------------------------
+  logic rst_n_d;
+
+  always @(posedge clk) rst_n_d <= rst_n;
+
+  always @(negedge clk) begin
+    if (cycle > 1 && !rst_n && !rst_n_d) begin
+      if (axil_awready || axil_wready || axil_arready) fail("AXI4-Lite ready high in reset");
+      if (axi_awvalid || axi_wvalid) fail("AXI4 valid high in reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite master
+  // ---------------------------------------------------------------------------
+  int unsigned     resp_ready_pct = 100;
+  longint unsigned last_b_cycle;
+  longint unsigned last_r_cycle;
+
+  // order 0: AW and W together, 1: AW first, 2: W first. gap: clocks between.
+  task automatic axil_write(input logic [19:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp,
+                            input int order = 0, input int gap = 0);
+    bit aw_done;
+    bit w_done;
+    bit b_done;
+    int wait_count;
+    aw_done    = 1'b0;
+    w_done     = 1'b0;
+    b_done     = 1'b0;
+    wait_count = 0;
+    while (!(aw_done && w_done)) begin
+      @(negedge clk);
+      if (aw_done || w_done) wait_count++;
+      axil_awaddr  = addr;
+      axil_wdata   = data;
+      axil_wstrb   = strb;
+      axil_awvalid = !aw_done && (order != 2 || (w_done && wait_count > gap));
+      axil_wvalid  = !w_done && (order != 1 || (aw_done && wait_count > gap));
+      #1;
+      if (axil_awvalid && axil_awready) aw_done = 1'b1;
+      if (axil_wvalid && axil_wready) w_done = 1'b1;
+    end
+    while (!b_done) begin
+      @(negedge clk);
+      axil_awvalid = 1'b0;
+      axil_wvalid  = 1'b0;
+      axil_bready  = ($urandom_range(99, 0) < resp_ready_pct);
+      #1;
+      if (axil_bvalid && axil_bready) begin
+        b_done       = 1'b1;
+        resp         = axil_bresp;
+        last_b_cycle = cycle;
+      end
+    end
+    @(negedge clk);
+    axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [19:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    bit ar_done;
+    bit r_done;
+    ar_done = 1'b0;
+    r_done  = 1'b0;
+    while (!ar_done) begin
+      @(negedge clk);
+      axil_araddr  = addr;
+      axil_arvalid = 1'b1;
+      #1;
+      if (axil_arready) ar_done = 1'b1;
+    end
+    while (!r_done) begin
+      @(negedge clk);
+      axil_arvalid = 1'b0;
+      axil_rready  = ($urandom_range(99, 0) < resp_ready_pct);
+      #1;
+      if (axil_rvalid && axil_rready) begin
+        r_done       = 1'b1;
+        data         = axil_rdata;
+        resp         = axil_rresp;
+        last_r_cycle = cycle;
+      end
+    end
+    @(negedge clk);
+    axil_rready = 1'b0;
+  endtask
+
+  task automatic wr(input logic [19:0] addr, input logic [31:0] data,
+                    input logic [1:0] exp_resp = 2'b00, input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    axil_write(addr, data, strb, resp, $urandom_range(2, 0), $urandom_range(2, 0));
+    if (resp !== exp_resp) begin
+      fail($sformatf("write %h: response %0d expected %0d", addr, resp, exp_resp));
+    end
+  endtask
+
+  task automatic rd(input logic [19:0] addr, output logic [31:0] data,
+                    input logic [1:0] exp_resp = 2'b00);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp !== exp_resp) begin
+      fail($sformatf("read %h: response %0d expected %0d", addr, resp, exp_resp));
+    end
+  endtask
+
+  task automatic rd_check(input logic [19:0] addr, input logic [31:0] exp, string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check32($sformatf("%s (%h)", what, addr), data, exp);
+  endtask
+
+  task automatic clocks(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command sink, code memory and readback sources
+  // ---------------------------------------------------------------------------
+  int unsigned cmd_ready_pct = 100;
+  cmd_t        cmd_log[$];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cmd_ready = 1'b0;
+    end else begin
+      cmd_ready = ($urandom_range(99, 0) < cmd_ready_pct);
+      #1;
+      if (cmd_valid && cmd_ready) cmd_log.push_back(cmd);
+    end
+  end
+
+  int unsigned cm_ready_pct = 50;
+  logic [63:0] cm_mem[logic [CODEMEM_AW-1:0]];
+  int unsigned cm_writes;
+  int unsigned cm_reads;
+  int          cm_countdown;
+  logic [63:0] cm_pending_data;
+
+  initial begin
+    cm_writes    = 0;
+    cm_reads     = 0;
+    cm_countdown = -1;
+  end
+
+  always @(negedge clk) begin
+    cm_rvalid = 1'b0;
+    if (!rst_n) begin
+      cm_ready     = 1'b0;
+      cm_countdown = -1;
+    end else begin
+      if (cm_countdown == 0) begin
+        cm_rvalid = 1'b1;
+        cm_rdata  = cm_pending_data;
+      end
+      if (cm_countdown >= 0) cm_countdown--;
+      cm_ready = ($urandom_range(99, 0) < cm_ready_pct);
+      #1;
+      if (cm_valid && cm_ready) begin
+        if (cm_we) begin
+          cm_mem[cm_addr] = cm_wdata;
+          cm_writes++;
+        end else begin
+          cm_pending_data = cm_mem.exists(cm_addr) ? cm_mem[cm_addr] : 64'd0;
+          cm_countdown    = CM_LATENCY - 1;
+          cm_reads++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record sources and the ring model
+  // ---------------------------------------------------------------------------
+  // Sources 0 (time base) and 1 (errors) feed ring 0, source 2 feeds ring 1.
+  typedef struct {
+    logic [39:0] addr;
+    rec_t        rec;
+  } expect_t;
+
+  rec_t            src_q[3][$];
+  int unsigned     src_gap_pct = 0;
+  logic [2:0]      src_taken;
+  bit              model_on = 1'b1;
+  bit              m_enable[RINGS];
+  int unsigned     m_size[RINGS];
+  logic [39:0]     m_base[RINGS];
+  logic [39:0]     m_wb[RINGS];
+  int unsigned     m_issue[RINGS];
+  int unsigned     m_ci[RINGS];
+  int unsigned     m_drops[RINGS];
+  int unsigned     m_accepted[RINGS];
+  expect_t         m_expect[RINGS][$];
+
+  // Ring and source numbers are int, of which only the low bits index arrays
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int ring_of_source(int s);
+    return (s == 2) ? 1 : 0;
+  endfunction
+
+  function automatic void model_accept(int r, rec_t rec);
+    expect_t e;
+    m_accepted[r]++;
+    if (!model_on) return;
+    if (!m_enable[r] || (m_issue[r] - m_ci[r]) >= (32'd1 << m_size[r])) begin
+      m_drops[r]++;
+    end else begin
+      e.addr = m_base[r] + {18'd0, 16'(m_issue[r] & ((32'd1 << m_size[r]) - 1)), 6'd0};
+      e.rec  = rec;
+      m_expect[r].push_back(e);
+      m_issue[r]++;
+    end
+  endfunction
+
+  initial src_taken = '0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      src_valid = '0;
+      src_taken = '0;
+    end else begin
+      for (int s = 0; s < 3; s++) begin
+        if (src_taken[s]) begin
+          src_valid[s] = 1'b0;
+          src_taken[s] = 1'b0;
+        end
+        if (!src_valid[s] && src_q[s].size() != 0 && $urandom_range(99, 0) >= src_gap_pct) begin
+          src_valid[s] = 1'b1;
+          src_rec[s]   = src_q[s].pop_front();
+        end
+      end
+      #1;
+      if (src_valid[0] && src_ready[0] && src_valid[1] && src_ready[1]) begin
+        fail("two measurement sources taken in one clock");
+      end
+      for (int s = 0; s < 3; s++) begin
+        if (src_valid[s] && src_ready[s]) begin
+          src_taken[s] = 1'b1;
+          model_accept(ring_of_source(s), src_rec[s]);
+        end
+      end
+    end
+  end
+
+  int unsigned rec_seq = 0;
+
+  function automatic rec_t make_rec(int s, logic [7:0] kind);
+    rec_t rec;
+    for (int w = 0; w < 8; w++) rec[w] = {$urandom(), $urandom()};
+    rec[0][7:0] = kind;
+    rec[1]      = {32'(rec_seq), 32'(s)};
+    rec_seq++;
+    return rec;
+  endfunction
+
+  task automatic produce(int s, int n, logic [7:0] kind = 8'h00);
+    logic [7:0] k;
+    for (int i = 0; i < n; i++) begin
+      if (kind != 8'h00) k = kind;
+      else if (s == 2) k = REC_SYMBOL;
+      else if (s == 1) k = REC_ERROR;
+      else k = ($urandom_range(3, 0) == 0) ? REC_MARKER : REC_MEAS;
+      src_q[s].push_back(make_rec(s, k));
+    end
+  endtask
+
+  // Ring set-up through the registers, mirrored in the model
+  function automatic logic [19:0] ring_reg(int r, logic [19:0] offset_in_ring);
+    return REG_RING0 + 20'(r) * RING_STRIDE + offset_in_ring;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic ring_setup(int r, logic [39:0] base, int size, logic [39:0] wb_addr, bit wb_en);
+    wr(ring_reg(r, R_CTRL), 32'd0);
+    wr(ring_reg(r, R_BASE_LO), base[31:0]);
+    wr(ring_reg(r, R_BASE_HI), 32'(base[39:32]));
+    wr(ring_reg(r, R_SIZE_LOG2), 32'(size));
+    wr(ring_reg(r, R_WB_LO), wb_addr[31:0]);
+    wr(ring_reg(r, R_WB_HI), 32'(wb_addr[39:32]));
+    wr(ring_reg(r, R_CI), 32'd0);
+    m_base[r]   = {base[39:6], 6'd0};
+    m_size[r]   = size;
+    m_wb[r]     = {wb_addr[39:3], 3'd0};
+    m_issue[r]  = 0;
+    m_ci[r]     = 0;
+    m_enable[r] = 1'b1;
+    wr(ring_reg(r, R_CTRL), {30'd0, wb_en, 1'b1});
+  endtask
+
+  task automatic set_ci(int r, int unsigned ci);
+    wr(ring_reg(r, R_CI), ci);
+    m_ci[r] = ci;
+  endtask
+
+  task automatic drain();
+    int quiet;
+    quiet = 0;
+    while (quiet < 40) begin
+      @(negedge clk);
+      if (src_q[0].size() + src_q[1].size() + src_q[2].size() != 0 || src_valid != '0
+          || u_mem.pending() != 0 || axi_awvalid || axi_wvalid) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+    end
+  endtask
+
+  // Record bursts of one ring in bus order, and its write-back values
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit in_ring(int r, logic [39:0] addr);
+    return addr >= m_base[r] && addr < m_base[r] + {17'd0, 17'(32'd1 << m_size[r]), 6'd0};
+  endfunction
+
+  function automatic int count_record_ok(int r, longint unsigned prior);
+    int n;
+    n = 0;
+    foreach (u_mem.log_q[i]) begin
+      if (u_mem.log_q[i].beats == 8 && in_ring(r, u_mem.log_q[i].addr)
+          && u_mem.log_q[i].resp == 2'b00 && u_mem.log_q[i].b_cycle != 0
+          && u_mem.log_q[i].b_cycle < prior) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bus log against the model, then the ring registers
+  task automatic check_ring(int r, bit wb_en);
+    int          k;
+    logic [31:0] value;
+    logic [31:0] last_wb;
+    int          wb_count;
+    k        = 0;
+    last_wb  = 0;
+    wb_count = 0;
+    foreach (u_mem.log_q[i]) begin
+      if (u_mem.log_q[i].beats == 8 && in_ring(r, u_mem.log_q[i].addr)) begin
+        if (k >= m_expect[r].size()) begin
+          fail($sformatf("ring %0d: unexpected record at %h", r, u_mem.log_q[i].addr));
+        end else begin
+          if (u_mem.log_q[i].addr !== m_expect[r][k].addr) begin
+            fail($sformatf("ring %0d record %0d: address %h expected %h", r, k,
+                           u_mem.log_q[i].addr, m_expect[r][k].addr));
+          end
+          if (u_mem.log_q[i].data !== m_expect[r][k].rec) begin
+            fail($sformatf("ring %0d record %0d: data mismatch", r, k));
+          end
+        end
+        k++;
+      end else if (u_mem.log_q[i].beats == 1 && u_mem.log_q[i].addr == m_wb[r]) begin
+        value = u_mem.log_q[i].data[0][31:0];
+        if (!wb_en) fail($sformatf("ring %0d: write-back while disabled", r));
+        if (u_mem.log_q[i].data[0][63:32] != 0) fail("write-back upper word not zero");
+        if (wb_count != 0 && value < last_wb) fail($sformatf("ring %0d: write-back went back", r));
+        if (value > 32'(count_record_ok(r, u_mem.log_q[i].aw_cycle))) begin
+          fail($sformatf("ring %0d: write-back %0d ahead of responses", r, value));
+        end
+        last_wb = value;
+        wb_count++;
+      end
+    end
+    if (k != m_expect[r].size()) begin
+      fail($sformatf("ring %0d: %0d records written, %0d expected", r, k, m_expect[r].size()));
+    end
+    rd_check(ring_reg(r, R_PI), m_issue[r], $sformatf("ring %0d PI", r));
+    rd_check(ring_reg(r, R_DROPS), m_drops[r], $sformatf("ring %0d drops", r));
+    if (wb_en && m_issue[r] != 0) check32($sformatf("ring %0d last write-back", r), last_wb, m_issue[r]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and default inputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_idle_inputs();
+    axil_awvalid   = 1'b0;
+    axil_wvalid    = 1'b0;
+    axil_arvalid   = 1'b0;
+    axil_bready    = 1'b0;
+    axil_rready    = 1'b0;
+    axil_awaddr    = '0;
+    axil_araddr    = '0;
+    axil_wdata     = '0;
+    axil_wstrb     = '0;
+    gap_pulse      = '0;
+    cmd_refused    = 1'b0;
+    rb_valid       = 1'b0;
+    overrun_pulse  = '0;
+    irq_overrun    = 1'b0;
+    irq_readback   = 1'b0;
+  endtask
+
+  task automatic randomize_status_inputs();
+    index        = 48'({$urandom(), $urandom()});
+    offset       = 48'({$urandom(), $urandom()});
+    offset_valid = 1'($urandom_range(1, 0));
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_running[s]     = 1'($urandom_range(1, 0));
+      stream_start_index[s] = 48'({$urandom(), $urandom()});
+      wblock[s]             = 38'({$urandom(), $urandom()});
+    end
+    rb_channel   = '0;
+    rb_words     = '0;
+    for (int c = 0; c < CHANNELS; c++) ch_status[c] = ch_status_t'($urandom());
+    util_busy    = 48'({$urandom(), $urandom()});
+    util_elapsed = 48'({$urandom(), $urandom()});
+    marked_index = 48'({$urandom(), $urandom()});
+    marked_num   = 16'($urandom());
+  endtask
+
+  task automatic reset_dut(int cycles_in_reset = 5);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_idle_inputs();
+    repeat (cycles_in_reset) @(negedge clk);
+    for (int s = 0; s < 3; s++) src_q[s].delete();
+    for (int r = 0; r < RINGS; r++) begin
+      m_enable[r]   = 1'b0;
+      m_issue[r]    = 0;
+      m_ci[r]       = 0;
+      m_drops[r]    = 0;
+      m_accepted[r] = 0;
+      m_size[r]     = 1;
+      m_base[r]     = '0;
+      m_wb[r]       = '0;
+      m_expect[r].delete();
+    end
+    u_mem.clear_log();
+    cmd_log.delete();
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register table
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    K_RO,
+    K_RW,
+    K_W1C,
+    K_WO
+  } kind_e;
+
+  typedef struct {
+    logic [19:0] addr;
+    kind_e       kind;
+    logic [31:0] reset_value;
+    logic [31:0] mask;
+    string       name;
+  } reg_t;
+
+  reg_t regs[$];
+
+  function automatic void add_reg(logic [19:0] a, kind_e k, logic [31:0] rv, logic [31:0] m,
+                                  string n);
+    reg_t e;
+    e.addr        = a;
+    e.kind        = k;
+    e.reset_value = rv;
+    e.mask        = m;
+    e.name        = n;
+    regs.push_back(e);
+  endfunction
+
+  // Reset values of registers that reflect inputs are taken from the inputs
+  function automatic logic [31:0] status_reset();
+    return {23'd0, offset_valid, 8'd0};
+  endfunction
+
+  function automatic void build_table();
+    logic [31:0] params;
+    params = {12'd0, 4'($clog2(FFT_MAX)), 1'b0, 3'(SAMPLE_BITS), 1'b0, 3'(STREAMS), 8'(CHANNELS)};
+    regs.delete();
+    add_reg(REG_ID, K_RO, ID_VALUE, 0, "ID");
+    add_reg(REG_PARAMS, K_RO, params, 0, "PARAMS");
+    add_reg(REG_CTRL, K_RW, 32'h2, 32'h3, "CTRL");
+    add_reg(REG_STATUS, K_W1C, status_reset(), 32'h0, "STATUS");
+    add_reg(REG_INDEX_LO, K_RO, index[31:0], 0, "INDEX_LO");
+    add_reg(REG_OFFSET_LO, K_RO, offset[31:0], 0, "OFFSET_LO");
+    add_reg(REG_OFFSET_HI, K_RO, {16'd0, offset[47:32]}, 0, "OFFSET_HI");
+    add_reg(REG_UTIL_BUSY_LO, K_RO, util_busy[31:0], 0, "UTIL_BUSY_LO");
+    add_reg(REG_UTIL_ELAP_LO, K_RO, util_elapsed[31:0], 0, "UTIL_ELAP_LO");
+    add_reg(REG_UTIL_CTRL, K_WO, 0, 0, "UTIL_CTRL");
+    add_reg(REG_IRQ_STATUS, K_W1C, 0, 0, "IRQ_STATUS");
+    add_reg(REG_IRQ_ENABLE, K_RW, 0, 32'h7FF, "IRQ_ENABLE");
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] active_word;
+      active_word = '0;
+      for (int b = 0; b < 32; b++) begin
+        if (32 * w + b < CHANNELS) active_word[b] = ch_status[32*w+b].active;
+      end
+      add_reg(REG_OVERRUN0 + 20'(4 * w), K_W1C, 0, 0, $sformatf("OVERRUN%0d", w));
+      add_reg(REG_ACTIVE0 + 20'(4 * w), K_RO, active_word, 0, $sformatf("ACTIVE%0d", w));
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      logic [19:0] sb;
+      sb = REG_STREAM0 + 20'(s) * STREAM_STRIDE;
+      add_reg(sb + S_CTRL, K_RW, 0, 32'hFF, $sformatf("S%0d_CTRL", s));
+      add_reg(sb + S_MIX_RATE, K_RW, 0, 32'hFFFF_FFFF, $sformatf("S%0d_MIX_RATE", s));
+      add_reg(sb + S_MIX_PHASE, K_RW, 0, 32'hFFFF_FFFF, $sformatf("S%0d_MIX_PHASE", s));
+      add_reg(sb + S_START_LO, K_RO, stream_start_index[s][31:0], 0, $sformatf("S%0d_START_LO", s));
+      add_reg(sb + S_START_HI, K_RO, {16'd0, stream_start_index[s][47:32]}, 0,
+              $sformatf("S%0d_START_HI", s));
+      add_reg(sb + S_BLOCK, K_RO, wblock[s][31:0], 0, $sformatf("S%0d_BLOCK", s));
+      add_reg(sb + S_STATUS, K_RO, {31'd0, stream_running[s]}, 0, $sformatf("S%0d_STATUS", s));
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      add_reg(ring_reg(r, R_BASE_LO), K_RW, 0, 32'hFFFF_FFC0, $sformatf("R%0d_BASE_LO", r));
+      add_reg(ring_reg(r, R_BASE_HI), K_RW, 0, 32'hFF, $sformatf("R%0d_BASE_HI", r));
+      add_reg(ring_reg(r, R_SIZE_LOG2), K_RW, 0, 32'h1F, $sformatf("R%0d_SIZE_LOG2", r));
+      add_reg(ring_reg(r, R_CTRL), K_RW, 0, 32'h3, $sformatf("R%0d_CTRL", r));
+      add_reg(ring_reg(r, R_PI), K_RO, 0, 0, $sformatf("R%0d_PI", r));
+      add_reg(ring_reg(r, R_CI), K_RW, 0, 32'hFFFF_FFFF, $sformatf("R%0d_CI", r));
+      add_reg(ring_reg(r, R_WB_LO), K_RW, 0, 32'hFFFF_FFF8, $sformatf("R%0d_WB_LO", r));
+      add_reg(ring_reg(r, R_WB_HI), K_RW, 0, 32'hFF, $sformatf("R%0d_WB_HI", r));
+      add_reg(ring_reg(r, R_STATUS), K_RO, 0, 0, $sformatf("R%0d_STATUS", r));
+      add_reg(ring_reg(r, R_DROPS), K_RO, 0, 0, $sformatf("R%0d_DROPS", r));
+    end
+    add_reg(REG_TB_CTRL, K_RW, 0, 32'h1, "TB_CTRL");
+    add_reg(REG_TICK_PERIOD, K_RW, 0, 32'hFFFF_FFFF, "TICK_PERIOD");
+    add_reg(REG_TICK_PHASE_LO, K_RW, 0, 32'hFFFF_FFFF, "TICK_PHASE_LO");
+    add_reg(REG_TICK_PHASE_HI, K_RW, 0, 32'hFFFF, "TICK_PHASE_HI");
+    add_reg(REG_MARKED_LO, K_RO, marked_index[31:0], 0, "MARKED_LO");
+    add_reg(REG_MARKED_HI, K_RO, {16'd0, marked_index[47:32]}, 0, "MARKED_HI");
+    add_reg(REG_MARKED_NUM, K_RO, {16'd0, marked_num}, 0, "MARKED_NUM");
+    for (int w = 0; w < SHADOW_WORDS; w++) begin
+      add_reg(REG_SHADOW0 + 20'(4 * w), K_RW, 0, 32'hFFFF_FFFF, $sformatf("SHADOW%0d", w));
+    end
+    add_reg(REG_CMDQ_STATUS, K_RO, 32'h100, 0, "CMDQ_STATUS");
+    add_reg(REG_RB_STATUS, K_RO, 0, 0, "RB_STATUS");
+    for (int w = 0; w < RB_WORDS; w++) begin
+      add_reg(REG_RB0 + 20'(4 * w), K_RO, 0, 0, $sformatf("RB%0d", w));
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      add_reg(REG_CH_STATUS0 + 20'(4 * c), K_RO,
+              {8'd0, ch_status[c].gen, ch_status[c].session, 5'd0, ch_status[c].overrun,
+               ch_status[c].configured, ch_status[c].active}, 0, $sformatf("CH_STATUS%0d", c));
+    end
+  endfunction
+
+  function automatic bit is_stream_ctrl(logic [19:0] addr);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (addr == REG_STREAM0 + 20'(s) * STREAM_STRIDE + S_CTRL) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // Reset values, then access types and byte strobes on every register
+  task automatic test_registers();
+    logic [31:0] value;
+    logic [31:0] prior;
+    logic [3:0]  strb;
+    logic [31:0] bytes;
+    build_table();
+    foreach (regs[i]) rd_check(regs[i].addr, regs[i].reset_value, {regs[i].name, " reset"});
+
+    // Reading the lower half captures the upper half
+    rd_check(REG_INDEX_LO, index[31:0], "INDEX_LO");
+    value = {16'd0, index[47:32]};
+    index = 48'({$urandom(), $urandom()});
+    rd_check(REG_INDEX_HI, value, "INDEX_HI captured");
+    rd_check(REG_UTIL_BUSY_LO, util_busy[31:0], "UTIL_BUSY_LO");
+    value     = {16'd0, util_busy[47:32]};
+    util_busy = 48'({$urandom(), $urandom()});
+    rd_check(REG_UTIL_BUSY_HI, value, "UTIL_BUSY_HI captured");
+    rd_check(REG_UTIL_ELAP_LO, util_elapsed[31:0], "UTIL_ELAP_LO");
+    value        = {16'd0, util_elapsed[47:32]};
+    util_elapsed = 48'({$urandom(), $urandom()});
+    rd_check(REG_UTIL_ELAP_HI, value, "UTIL_ELAP_HI captured");
+    build_table();
+
+    // Full writes. Stream enables stay clear so the frozen-field rules of a
+    // running stream do not apply here.
+    foreach (regs[i]) begin
+      value = $urandom();
+      if (is_stream_ctrl(regs[i].addr)) value[0] = 1'b0;
+      case (regs[i].kind)
+        K_RW: begin
+          wr(regs[i].addr, value);
+          rd_check(regs[i].addr, value & regs[i].mask, {regs[i].name, " write"});
+        end
+        K_RO: begin
+          if (regs[i].addr == REG_INDEX_LO || regs[i].addr == REG_UTIL_BUSY_LO
+              || regs[i].addr == REG_UTIL_ELAP_LO) begin
+            wr(regs[i].addr, value);
+          end else begin
+            rd(regs[i].addr, prior);
+            wr(regs[i].addr, value);
+            rd_check(regs[i].addr, prior, {regs[i].name, " read only"});
+          end
+        end
+        K_WO: begin
+          if (regs[i].addr != REG_UTIL_CTRL) wr(regs[i].addr, value);
+          rd_check(regs[i].addr, 0, {regs[i].name, " write only"});
+        end
+        default: ;
+      endcase
+    end
+
+    // Byte strobes on read-write registers
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_RW) begin
+        rd(regs[i].addr, prior);
+        value = $urandom();
+        if (is_stream_ctrl(regs[i].addr)) value[0] = 1'b0;
+        strb  = 4'($urandom_range(14, 1));
+        bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+        wr(regs[i].addr, value, 2'b00, strb);
+        rd_check(regs[i].addr, ((prior & ~bytes) | (value & bytes)) & regs[i].mask,
+                 {regs[i].name, " strobes"});
+      end
+    end
+  endtask
+
+  // Unmapped addresses and error responses
+  task automatic test_decode();
+    logic [19:0] holes[$];
+    logic [31:0] data;
+    logic [31:0] prior;
+    holes = '{20'h00034, 20'h00038, 20'h0003C, 20'h00048, 20'h0004C, 20'h00070, 20'h000FC,
+              20'h0011C, 20'h00228, 20'h0023C, 20'h002C0, 20'h002FC, 20'h0031C, 20'h00320,
+              20'h003FC, 20'h00488, 20'h0048C, 20'h00494, 20'h004E0, 20'h004FC, 20'h00500,
+              20'h007FC, 20'h00A00, 20'h01000, 20'h7FFFC, 20'hA0000, 20'hFFFFC};
+    for (int s = STREAMS; s < 4; s++) holes.push_back(REG_STREAM0 + 20'(s) * STREAM_STRIDE);
+    if (CHANNELS < MAX_CHANNELS) begin
+      holes.push_back(REG_CH_STATUS0 + 20'(4 * CHANNELS));
+      holes.push_back(REG_CH_STATUS0 + 20'(4 * (MAX_CHANNELS - 1)));
+    end
+    foreach (holes[i]) begin
+      rd(holes[i], data, 2'b11);
+      check32($sformatf("DECERR read data at %h", holes[i]), data, 0);
+      wr(holes[i], $urandom(), 2'b11);
+    end
+
+    // A write to a hole leaves its neighbour alone
+    wr(REG_SHADOW0 + 20'h7C, 32'h1234_5678);
+    wr(20'h00500, 32'hFFFF_FFFF, 2'b11);
+    rd_check(REG_SHADOW0 + 20'h7C, 32'h1234_5678, "SHADOW31 after hole write");
+
+    // Partial strobes on CMD and code memory
+    wr(REG_CMD, 32'h0000_0105, 2'b10, 4'h7);
+    rd_check(REG_CMDQ_STATUS, 32'h100, "CMDQ_STATUS after partial CMD");
+    rd(REG_CODEMEM, prior);
+    wr(REG_CODEMEM, 32'hDEAD_BEEF, 2'b10, 4'h3);
+    wr(REG_CODEMEM + 20'h4, 32'hDEAD_BEEF, 2'b10, 4'hE);
+    if (cm_writes != 0) fail("code memory written by a partial-strobe write");
+    rd_check(REG_CODEMEM, prior, "code memory after refused writes");
+    if (cmd_log.size() != 0) fail("partial CMD reached the queue");
+
+    // Read-only and write-only registers answer OKAY
+    wr(REG_ID, 32'h0);
+    rd_check(REG_ID, ID_VALUE, "ID after write");
+  endtask
+
+  // AW/W ordering, response stalls and write-before-read
+  task automatic test_axil_order();
+    logic [1:0]  resp;
+    logic [1:0]  rresp;
+    logic [31:0] data;
+    logic [31:0] value;
+    resp_ready_pct = 40;
+    for (int order = 0; order < 3; order++) begin
+      for (int gap = 0; gap < 4; gap++) begin
+        value = $urandom();
+        axil_write(REG_SHADOW0 + 20'(4 * gap), value, 4'hF, resp, order, gap);
+        check32("write response", 32'(resp), 0);
+        rd_check(REG_SHADOW0 + 20'(4 * gap), value, $sformatf("order %0d gap %0d", order, gap));
+      end
+    end
+
+    // Write and read presented in the same clock: the write goes first
+    for (int trial = 0; trial < 6; trial++) begin
+      value = $urandom();
+      fork
+        axil_write(REG_SHADOW0 + 20'h10, value, 4'hF, resp, trial % 3, 0);
+        axil_read(REG_SHADOW0 + 20'h10, data, rresp);
+      join
+      check32("concurrent write response", 32'(resp), 0);
+      check32("concurrent read response", 32'(rresp), 0);
+      check32("read after concurrent write", data, value);
+      if (last_b_cycle >= last_r_cycle) fail("read completed before the concurrent write");
+    end
+
+    // Read presented first is served first
+    value = $urandom();
+    fork
+      axil_read(REG_SHADOW0 + 20'h14, data, rresp);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        axil_write(REG_SHADOW0 + 20'h14, value, 4'hF, resp, 0, 0);
+      end
+    join
+    if (data == value) fail("read issued before a write saw the write");
+    resp_ready_pct = 100;
+  endtask
+
+  // Eight-entry queue, SLVERR on the ninth, order and shadow copies
+  task automatic test_cmdq();
+    cmd_t        exp_q[$];
+    cmd_t        e;
+    logic [31:0] data;
+    logic [31:0] cmd_word;
+    cmd_ready_pct = 0;
+    clocks(4);
+    for (int n = 0; n < CMDQ_DEPTH; n++) begin
+      for (int w = 0; w < SHADOW_WORDS; w++) begin
+        if ($urandom_range(3, 0) == 0 || n == 0) begin
+          e.shadow[w] = $urandom();
+          wr(REG_SHADOW0 + 20'(4 * w), e.shadow[w]);
+        end
+      end
+      e.op             = cmd_op_e'($urandom_range(5, 1));
+      e.channel        = ch_t'($urandom_range(MAX_CHANNELS - 1, 0));
+      e.start_at_block = 1'($urandom_range(1, 0));
+      cmd_word         = {15'd0, e.start_at_block, 1'b0, e.channel, 4'd0, e.op};
+      wr(REG_CMD, cmd_word | ($urandom() & 32'hFFFE_8070));
+      exp_q.push_back(e);
+      rd_check(REG_CMDQ_STATUS, 32'(n + 1), "CMDQ_STATUS while filling");
+    end
+    rd_check(REG_STATUS, status_reset(), "STATUS before overflow");
+    wr(REG_CMD, 32'h0000_0003, 2'b10);
+    rd_check(REG_STATUS, status_reset() | 32'h2, "STATUS.CMDQ_FULL");
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_CMD_ERROR]) fail("IRQ_CMD_ERROR not set on full queue");
+    rd_check(REG_CMDQ_STATUS, 32'd8, "CMDQ_STATUS full");
+    wr(REG_STATUS, 32'h2);
+    rd_check(REG_STATUS, status_reset(), "STATUS.CMDQ_FULL cleared");
+
+    cmd_ready_pct = 30;
+    while (cmd_log.size() < CMDQ_DEPTH) @(negedge clk);
+    clocks(20);
+    if (cmd_log.size() != CMDQ_DEPTH) fail($sformatf("%0d commands left the queue", cmd_log.size()));
+    foreach (cmd_log[i]) begin
+      if (i < exp_q.size() && cmd_log[i] !== exp_q[i]) fail($sformatf("command %0d differs", i));
+    end
+    rd_check(REG_CMDQ_STATUS, 32'h100, "CMDQ_STATUS empty");
+
+    // Readback capture and its clearing by the next READBACK
+    cmd_log.delete();
+    @(negedge clk);
+    rb_valid   = 1'b1;
+    rb_channel = 7'd77;
+    for (int w = 0; w < RB_WORDS; w++) rb_words[w] = $urandom();
+    irq_readback = 1'b1;
+    @(negedge clk);
+    rb_valid     = 1'b0;
+    irq_readback = 1'b0;
+    for (int w = 0; w < RB_WORDS; w++) begin
+      rd_check(REG_RB0 + 20'(4 * w), rb_words[w], $sformatf("RB%0d", w));
+    end
+    rd_check(REG_RB_STATUS, {17'd0, 7'd77, 8'd1}, "RB_STATUS valid");
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_READBACK]) fail("IRQ_READBACK not set");
+    wr(REG_CMD, {24'd0, 8'h05});
+    rd_check(REG_RB_STATUS, {17'd0, 7'd77, 8'd0}, "RB_STATUS cleared by READBACK");
+    while (cmd_log.size() < 1) @(negedge clk);
+    if (cmd_log[0].op != CMD_READBACK) fail("READBACK not queued");
+    cmd_ready_pct = 100;
+  endtask
+
+  // Stream, control, status, interrupt and time base registers
+  task automatic test_control();
+    logic [31:0] data;
+    logic [19:0] sb;
+    stream_cfg_t exp;
+
+    // Stream write rules
+    for (int s = 0; s < STREAMS; s++) begin
+      sb = REG_STREAM0 + 20'(s) * STREAM_STRIDE;
+      wr(sb + S_CTRL, 32'h0000_00A6);
+      wr(sb + S_MIX_PHASE, 32'h1111_2222);
+      wr(sb + S_MIX_RATE, 32'h3333_4444);
+      wr(sb + S_CTRL, 32'h0000_0051);
+      rd_check(sb + S_CTRL, 32'h0000_0051, "S_CTRL enable with new fields");
+      wr(sb + S_CTRL, 32'h0000_00FF);
+      wr(sb + S_MIX_PHASE, 32'h5555_6666);
+      wr(sb + S_MIX_RATE, 32'h7777_8888);
+      rd_check(sb + S_CTRL, 32'h0000_0051, "S_CTRL fields frozen while enabled");
+      rd_check(sb + S_MIX_PHASE, 32'h1111_2222, "S_MIX_PHASE frozen while enabled");
+      rd_check(sb + S_MIX_RATE, 32'h7777_8888, "S_MIX_RATE live while enabled");
+      exp = stream_cfg[s];
+      if (!exp.enable || exp.mix_en || exp.decim_log2 != 2'd0 || exp.shift != 4'd5
+          || exp.mix_rate != 32'h7777_8888 || exp.mix_phase != 32'h1111_2222) begin
+        fail($sformatf("o_stream_cfg[%0d] does not follow the registers", s));
+      end
+    end
+
+    // Source change refused while a stream is enabled, the rest applies
+    wr(REG_CTRL, 32'h1);
+    rd_check(REG_CTRL, 32'h0, "CTRL source refused, backpressure written");
+    if (source !== 1'b0 || backpressure !== 1'b0) fail("CTRL outputs after refused change");
+    rd_check(REG_STATUS, status_reset() | 32'h1, "STATUS.SRC_REFUSED");
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_SRC_REFUSED]) fail("IRQ_SRC_REFUSED not set");
+    wr(REG_STATUS, 32'h1);
+    wr(REG_CTRL, 32'h2);
+    rd_check(REG_STATUS, status_reset(), "no refusal without a source change");
+    for (int s = 0; s < STREAMS; s++) wr(REG_STREAM0 + 20'(s) * STREAM_STRIDE + S_CTRL, 32'h0);
+    wr(REG_CTRL, 32'h3);
+    rd_check(REG_CTRL, 32'h3, "CTRL source accepted");
+    if (source !== 1'b1 || backpressure !== 1'b1) fail("CTRL outputs after accepted change");
+
+    // Interrupts: enable, level output, W1C
+    wr(REG_IRQ_STATUS, 32'h7FF);
+    wr(REG_IRQ_ENABLE, 32'h7FF);
+    clocks(2);
+    if (irq !== 1'b0) fail("o_irq high with no status");
+    @(negedge clk);
+    irq_overrun = 1'b1;
+    @(negedge clk);
+    irq_overrun = 1'b0;
+    clocks(2);
+    if (irq !== 1'b1) fail("o_irq low with IRQ_OVERRUN enabled");
+    wr(REG_IRQ_ENABLE, 32'h7F7);
+    clocks(2);
+    if (irq !== 1'b0) fail("o_irq high with IRQ_OVERRUN masked");
+    rd_check(REG_IRQ_STATUS, 32'h8, "IRQ_STATUS overrun");
+    wr(REG_IRQ_STATUS, 32'h8, 2'b00, 4'h2);
+    rd_check(REG_IRQ_STATUS, 32'h8, "IRQ_STATUS clear needs the byte strobe");
+    wr(REG_IRQ_STATUS, 32'h8);
+    rd_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS cleared");
+
+    // Gap, refusal and overrun flags
+    @(negedge clk);
+    gap_pulse   = STREAMS'(1 << (STREAMS - 1));
+    cmd_refused = 1'b1;
+    @(negedge clk);
+    gap_pulse   = '0;
+    cmd_refused = 1'b0;
+    rd_check(REG_STATUS, status_reset() | 32'h4 | (32'h10 << (STREAMS - 1)), "STATUS gap and refusal");
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_STREAM_GAP] || !data[IRQ_CMD_ERROR]) fail("gap or command IRQ not set");
+    wr(REG_STATUS, 32'hFFFF_FFFF);
+    rd_check(REG_STATUS, status_reset(), "STATUS cleared");
+
+    @(negedge clk);
+    overrun_pulse                = '0;
+    overrun_pulse[CHANNELS-1]    = 1'b1;
+    overrun_pulse[0]             = 1'b1;
+    @(negedge clk);
+    overrun_pulse = '0;
+    rd_check(REG_OVERRUN0, 32'h1 | ((CHANNELS - 1 < 32) ? (32'h1 << (CHANNELS - 1)) : 32'h0),
+             "OVERRUN0");
+    rd_check(REG_OVERRUN0 + 20'(4 * ((CHANNELS - 1) / 32)),
+             (32'h1 << ((CHANNELS - 1) % 32)) | (((CHANNELS - 1) / 32 == 0) ? 32'h1 : 32'h0),
+             "OVERRUN last word");
+    wr(REG_OVERRUN0, 32'h1);
+    rd_check(REG_OVERRUN0, ((CHANNELS - 1 < 32) ? (32'h1 << (CHANNELS - 1)) : 32'h0),
+             "OVERRUN0 after W1C");
+
+    // Time base settings and utilization clear
+    wr(REG_TB_CTRL, 32'h1);
+    wr(REG_TICK_PERIOD, 32'h0008_0000);
+    wr(REG_TICK_PHASE_LO, 32'h8765_4320);
+    wr(REG_TICK_PHASE_HI, 32'h0000_ABCD);
+    if (!tick_cfg.enable || tick_cfg.period != 32'h0008_0000
+        || tick_cfg.phase != 48'hABCD_8765_4320) begin
+      fail("o_tick_cfg does not follow the registers");
+    end
+    fork
+      wr(REG_UTIL_CTRL, 32'h1);
+      begin
+        int seen;
+        seen = 0;
+        repeat (20) begin
+          @(posedge clk);
+          #1;
+          if (util_clear) seen++;
+        end
+        if (seen != 1) fail($sformatf("o_util_clear pulsed %0d times", seen));
+      end
+    join
+  endtask
+
+  // Code memory window
+  task automatic test_codemem();
+    logic [63:0] words[8];
+    logic [13:0] addrs[8];
+    logic [31:0] data;
+    for (int i = 0; i < 8; i++) begin
+      words[i] = {$urandom(), $urandom()};
+      addrs[i] = (i == 0) ? 14'd0 : (i == 1) ? 14'h3FFF : 14'($urandom());
+      wr(REG_CODEMEM + 20'(8 * addrs[i]), words[i][31:0]);
+      wr(REG_CODEMEM + 20'(8 * addrs[i]) + 20'h4, words[i][63:32]);
+      if (!cm_mem.exists(addrs[i]) || cm_mem[addrs[i]] !== words[i]) begin
+        fail($sformatf("code memory word %h not written", addrs[i]));
+      end
+    end
+    if (cm_writes != 8) fail($sformatf("%0d code memory writes for 8 words", cm_writes));
+    for (int i = 7; i >= 0; i--) begin
+      rd_check(REG_CODEMEM + 20'(8 * addrs[i]) + 20'h4, words[i][63:32], "code memory high");
+      rd_check(REG_CODEMEM + 20'(8 * addrs[i]), words[i][31:0], "code memory low");
+    end
+
+    // The held low half survives reads and other writes
+    wr(REG_CODEMEM + 20'h8, 32'hCAFE_0001);
+    rd(REG_CODEMEM, data);
+    check32("code memory word 0 low", data, words[0][31:0]);
+    wr(REG_SHADOW0, 32'h0);
+    wr(REG_CODEMEM + 20'hC, 32'hCAFE_0002);
+    rd_check(REG_CODEMEM + 20'h8, 32'hCAFE_0001, "buffered low half");
+    rd_check(REG_CODEMEM + 20'hC, 32'hCAFE_0002, "high half");
+  endtask
+
+  // Two rings under random bus delays, write-back on, consumer moving CI
+  task automatic test_dma_stream();
+    logic [31:0] pi;
+    logic [31:0] data;
+    int          reads;
+    longint unsigned t_start;
+    u_mem.aw_ready_pct = 60;
+    u_mem.w_ready_pct  = 70;
+    u_mem.b_delay_max  = 12;
+    u_mem.b_valid_pct  = 70;
+    src_gap_pct        = 30;
+    ring_setup(0, 40'h12_3456_7000, 6, 40'h55_0000_0008, 1'b1);
+    ring_setup(1, 40'hAB_0000_1240, 5, 40'h55_0000_0010, 1'b1);
+    wr(REG_IRQ_STATUS, 32'h7FF);
+    produce(0, 20);
+    produce(1, 5);
+    produce(2, 24);
+
+    // PI sampled through the register never runs ahead of the responses
+    reads = 0;
+    while (src_q[0].size() + src_q[2].size() != 0 || reads < 10) begin
+      t_start = cycle;
+      rd(ring_reg(0, R_PI), pi);
+      if (pi > 32'(count_record_ok(0, cycle))) fail($sformatf("PI %0d ahead of responses", pi));
+      if (pi < 32'(count_record_ok(0, t_start - 1))) begin
+        fail($sformatf("PI %0d behind responses", pi));
+      end
+      reads++;
+    end
+    drain();
+    check_ring(0, 1'b1);
+    check_ring(1, 1'b1);
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_MEAS] || !data[IRQ_SYM]) fail("IRQ_MEAS or IRQ_SYM not set");
+    if (data[IRQ_RING_DROP] || data[IRQ_RING_ERROR]) fail("unexpected drop or error interrupt");
+    if (!data[IRQ_MARKER]) fail("IRQ_MARKER not set after markers were written");
+
+    // Second round after the host consumed everything
+    set_ci(0, m_issue[0]);
+    set_ci(1, m_issue[1]);
+    produce(0, 30);
+    produce(1, 3);
+    produce(2, 30);
+    drain();
+    check_ring(0, 1'b1);
+    check_ring(1, 1'b1);
+
+    // Slow responses fill the eight outstanding slots
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.b_delay_max  = 0;
+    u_mem.b_valid_pct  = 2;
+    set_ci(0, m_issue[0]);
+    set_ci(1, m_issue[1]);
+    produce(0, 20, REC_MEAS);
+    produce(2, 20);
+    drain();
+    check_ring(0, 1'b1);
+    check_ring(1, 1'b1);
+    check32("most bursts outstanding", u_mem.max_outstanding, 8);
+  endtask
+
+  // Strict alternation while both rings have backlog
+  task automatic test_dma_alternate();
+    int last_ring;
+    int ring;
+    int count;
+    ring_setup(0, 40'h00_1000_0000, 8, 40'h0, 1'b0);
+    ring_setup(1, 40'h00_2000_0000, 8, 40'h0, 1'b0);
+    u_mem.aw_ready_pct = 0;
+    u_mem.w_ready_pct  = 100;
+    u_mem.b_delay_max  = 2;
+    src_gap_pct        = 0;
+    produce(0, 12, REC_MEAS);
+    produce(2, 12);
+    clocks(10);
+    u_mem.aw_ready_pct = 100;
+    drain();
+    last_ring = -1;
+    count     = 0;
+    foreach (u_mem.log_q[i]) begin
+      ring = in_ring(0, u_mem.log_q[i].addr) ? 0 : 1;
+      if (count < 20 && ring == last_ring) begin
+        fail($sformatf("burst %0d: ring %0d served twice in a row", i, ring));
+      end
+      last_ring = ring;
+      count++;
+    end
+    check_ring(0, 1'b0);
+    check_ring(1, 1'b0);
+  endtask
+
+  // Full and disabled rings drop and count, then recover
+  task automatic test_dma_full();
+    logic [31:0] data;
+    u_mem.aw_ready_pct = 80;
+    u_mem.w_ready_pct  = 80;
+    u_mem.b_delay_max  = 6;
+    src_gap_pct        = 10;
+    ring_setup(0, 40'h80_0000_0000, 3, 40'h80_1000_0000, 1'b1);
+    ring_setup(1, 40'h80_0001_0000, 1, 40'h80_1000_0008, 1'b0);
+    wr(REG_IRQ_STATUS, 32'h7FF);
+    produce(0, 13);
+    produce(2, 5);
+    drain();
+    check_ring(0, 1'b1);
+    check_ring(1, 1'b0);
+    if (m_drops[0] != 5 || m_drops[1] != 3) fail("model drop count");
+    rd_check(ring_reg(0, R_STATUS), 32'h2, "R_STATUS full");
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_RING_DROP]) fail("IRQ_RING_DROP not set");
+
+    // Consumer frees part of the ring, writing resumes at the right slot
+    set_ci(0, 5);
+    set_ci(1, 2);
+    rd_check(ring_reg(0, R_STATUS), 32'h0, "R_STATUS not full");
+    produce(0, 7);
+    produce(2, 4);
+    drain();
+    check_ring(0, 1'b1);
+    check_ring(1, 1'b0);
+
+    // Disabled ring drops everything
+    wr(ring_reg(1, R_CTRL), 32'h0);
+    m_enable[1] = 1'b0;
+    produce(2, 4);
+    drain();
+    check_ring(1, 1'b0);
+  endtask
+
+  // Error response halts the ring, later records drop, re-enable recovers
+  task automatic test_dma_error();
+    logic [31:0] data;
+    logic [31:0] drops;
+    logic [39:0] bad;
+    int          written;
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct  = 70;
+    u_mem.b_delay_max  = 10;
+    src_gap_pct        = 0;
+    ring_setup(0, 40'h40_0000_0000, 4, 40'h40_0100_0000, 1'b1);
+    ring_setup(1, 40'h40_0002_0000, 4, 40'h40_0100_0008, 1'b1);
+    wr(REG_IRQ_STATUS, 32'h7FF);
+    bad = 40'h40_0000_0000 + 40'(64 * 5);
+    u_mem.error_map[bad] = 2'b10;
+    model_on = 1'b0;
+    produce(0, 12, REC_MEAS);
+    produce(2, 12);
+    drain();
+
+    // Ring 0 stops at the record prior the bad one
+    rd_check(ring_reg(0, R_PI), 5, "PI stays at the last good record");
+    rd_check(ring_reg(0, R_STATUS), 32'h9, "R_STATUS halted with SLVERR");
+    rd(REG_IRQ_STATUS, data);
+    if (!data[IRQ_RING_ERROR]) fail("IRQ_RING_ERROR not set");
+    written = 0;
+    foreach (u_mem.log_q[i]) begin
+      if (u_mem.log_q[i].beats == 8 && in_ring(0, u_mem.log_q[i].addr)) written++;
+      if (u_mem.log_q[i].beats == 1 && u_mem.log_q[i].addr == m_wb[0]
+          && u_mem.log_q[i].data[0][31:0] > 5) begin
+        fail("write-back past the halt");
+      end
+    end
+    rd(ring_reg(0, R_DROPS), drops);
+    check32("every record written or dropped", drops + 32'(written), 12);
+
+    // The other ring is unaffected
+    rd_check(ring_reg(1, R_PI), 12, "symbol ring PI");
+    rd_check(ring_reg(1, R_STATUS), 32'h0, "symbol ring status");
+
+    // Records for a halted ring are dropped
+    produce(0, 3, REC_MEAS);
+    drain();
+    rd_check(ring_reg(0, R_DROPS), drops + 3, "drops on a halted ring");
+    rd_check(ring_reg(0, R_PI), 5, "PI unchanged while halted");
+
+    // Re-enable clears the halt and restarts at slot zero
+    u_mem.error_map.delete();
+    u_mem.clear_log();
+    m_expect[0].delete();
+    m_drops[0] = drops + 3;
+    model_on   = 1'b1;
+    ring_setup(0, 40'h40_0000_0000, 4, 40'h40_0100_0000, 1'b1);
+    rd_check(ring_reg(0, R_STATUS), 32'h8, "halt cleared, last error kept");
+    rd_check(ring_reg(0, R_PI), 0, "PI zero after enable");
+    produce(0, 6, REC_MEAS);
+    drain();
+    check_ring(0, 1'b1);
+
+    // A DECERR on a write-back halts the ring as well
+    u_mem.error_map[m_wb[0]] = 2'b11;
+    model_on = 1'b0;
+    produce(0, 1, REC_MEAS);
+    drain();
+    rd_check(ring_reg(0, R_STATUS), 32'hD, "halted by a write-back error");
+    model_on = 1'b1;
+    u_mem.error_map.delete();
+  endtask
+
+  // Core reset in mid-traffic, then an access in the first clock after it
+  task automatic test_reset_traffic();
+    u_mem.aw_ready_pct = 50;
+    u_mem.w_ready_pct  = 50;
+    u_mem.b_delay_max  = 8;
+    src_gap_pct        = 0;
+    cmd_ready_pct      = 0;
+    ring_setup(0, 40'h01_0000_0000, 6, 40'h01_1000_0000, 1'b1);
+    ring_setup(1, 40'h01_0001_0000, 6, 40'h01_1000_0008, 1'b1);
+    wr(REG_CMD, 32'h0000_0002);
+    produce(0, 30);
+    produce(2, 30);
+    fork
+      begin
+        for (int i = 0; i < 5; i++) wr(REG_SHADOW0 + 20'(4 * i), $urandom());
+      end
+      begin
+        clocks(60 + $urandom_range(40, 0));
+        rst_n = 1'b0;
+      end
+    join_any
+    wait (!rst_n);
+    clocks(1);
+    disable fork;
+    drive_idle_inputs();
+    for (int s = 0; s < 3; s++) src_q[s].delete();
+    clocks(4);
+    if (axil_bvalid || axil_rvalid) fail("AXI4-Lite response valid in reset");
+
+    // Release reset with a write already waiting on both channels
+    axil_awaddr  = REG_SHADOW0 + 20'h8;
+    axil_wdata   = 32'h600D_F00D;
+    axil_wstrb   = 4'hF;
+    axil_awvalid = 1'b1;
+    axil_wvalid  = 1'b1;
+    rst_n        = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      m_enable[r] = 1'b0;
+      m_issue[r]  = 0;
+      m_drops[r]  = 0;
+      m_expect[r].delete();
+    end
+    u_mem.clear_log();
+    cmd_log.delete();
+    begin
+      bit aw_done;
+      bit w_done;
+      aw_done = 1'b0;
+      w_done  = 1'b0;
+      while (!(aw_done && w_done)) begin
+        #1;
+        if (axil_awvalid && axil_awready) aw_done = 1'b1;
+        if (axil_wvalid && axil_wready) w_done = 1'b1;
+        @(negedge clk);
+        axil_awvalid = !aw_done;
+        axil_wvalid  = !w_done;
+      end
+      axil_bready = 1'b1;
+      #1;
+      while (!axil_bvalid) begin
+        @(negedge clk);
+        #1;
+      end
+      check32("first write after reset response", 32'(axil_bresp), 0);
+      @(negedge clk);
+      axil_bready = 1'b0;
+    end
+    rd_check(REG_SHADOW0 + 20'h8, 32'h600D_F00D, "first write after reset");
+    rd_check(REG_SHADOW0, 0, "shadow reset");
+    rd_check(REG_CMDQ_STATUS, 32'h100, "queue empty after reset");
+    rd_check(ring_reg(0, R_PI), 0, "PI after reset");
+    rd_check(ring_reg(0, R_CTRL), 0, "ring disabled after reset");
+    rd_check(REG_CTRL, 32'h2, "CTRL after reset");
+    if (cmd_valid) fail("command valid after reset");
+
+    // A read in the first clock after a second reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    clocks(3);
+    axil_araddr  = REG_ID;
+    axil_arvalid = 1'b1;
+    rst_n        = 1'b1;
+    #1;
+    while (!axil_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    axil_arvalid = 1'b0;
+    axil_rready  = 1'b1;
+    #1;
+    while (!axil_rvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    check32("first read after reset", axil_rdata, ID_VALUE);
+    check32("first read after reset response", 32'(axil_rresp), 0);
+    @(negedge clk);
+    axil_rready = 1'b0;
+
+    // Traffic resumes after reset
+    u_mem.aw_ready_pct = 80;
+    cmd_ready_pct      = 100;
+    ring_setup(0, 40'h01_0000_0000, 6, 40'h01_1000_0000, 1'b1);
+    produce(0, 10);
+    drain();
+    check_ring(0, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    drive_idle_inputs();
+    randomize_status_inputs();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "registers";
+    reset_dut(8);
+    clocks(2);
+    case (test_name)
+      "registers":       test_registers();
+      "decode":          test_decode();
+      "axil_order":      test_axil_order();
+      "cmdq":            test_cmdq();
+      "control":         test_control();
+      "codemem":         test_codemem();
+      "dma_stream":      test_dma_stream();
+      "dma_alternate": test_dma_alternate();
+      "dma_full":        test_dma_full();
+      "dma_error":       test_dma_error();
+      "reset_traffic":   test_reset_traffic();
+      default:           fail($sformatf("unknown test %s", test_name));
+    endcase
+    clocks(10);
+    errors += u_mem.errors;
+    if (errors == 0) begin
+      $display("PASS %s (CHANNELS=%0d STREAMS=%0d, %0d cycles)", test_name, CHANNELS, STREAMS,
+               cycle);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# =============================================================================
+# tests.mk : dgn_host unit tests
+# =============================================================================
+
+HOST_SOURCES := rtl/common/common.f rtl/host/host.f dv/common/dgn_tb_watchdog.sv \
+                dv/unit/host/tb_axi_mem.sv \
+                dv/unit/host/tb_host.sv
+HOST_TESTS   := registers decode axil_order cmdq control codemem dma_stream \
+                dma_alternate dma_full dma_error reset_traffic
+
+# Default build, then the small and large ends of CHANNELS and STREAMS
+$(eval $(call verilator_build,host,tb_host,$(HOST_SOURCES),-GCHANNELS=64 -GSTREAMS=4))
+$(foreach t,$(HOST_TESTS),$(eval $(call verilator_run,host_$(t),host,401,+TEST=$(t))))
+
+$(eval $(call verilator_build,host_small,tb_host,$(HOST_SOURCES),-GCHANNELS=8 -GSTREAMS=1))
+$(foreach t,$(HOST_TESTS),$(eval $(call verilator_run,host_small_$(t),host_small,402,+TEST=$(t))))
+
+$(eval $(call verilator_build,host_large,tb_host,$(HOST_SOURCES),-GCHANNELS=128 -GSTREAMS=4))
+$(foreach t,registers decode control dma_stream,$(eval $(call verilator_run,host_large_$(t),host_large,403,+TEST=$(t))))
+
+# Record writer alone, with a producer on the acquisition ring
+HOST_DMA_SOURCES := rtl/common/common.f rtl/host/host.f dv/common/dgn_tb_watchdog.sv \
+                    dv/unit/host/tb_axi_mem.sv dv/unit/host/tb_host_dma.sv
+
+$(eval $(call verilator_build,host_dma,tb_host_dma,$(HOST_DMA_SOURCES),))
+$(eval $(call verilator_run,host_dma_acq_stall,host_dma,404,+TEST=acq_stall))
+$(eval $(call verilator_run,host_dma_round_robin,host_dma,405,+TEST=round_robin))
