@@ -1,0 +1,161 @@
+// =============================================================================
+// dgn_lane_pkg.sv : correlator lane private context and pipeline records
+// =============================================================================
+
+package dgn_lane_pkg;
+
+  import dgn_pkg::*;
+  import dgn_codegen_pkg::*;
+
+  localparam int SETS = 2;
+  localparam int BEAT_W = 8;  // beat within a block
+  localparam int EV_FIFO = 4;  // lane event FIFO depth
+  localparam int EV_CREDIT_W = 3;
+  localparam int EV_GAP = 3;  // clocks between beats with events
+  localparam int WORD_FIFO = 4;
+  localparam int PART_W = 10;  // partial sum of one beat
+  localparam int WIPE_W = 7;  // wiped-off sample component
+  localparam int KPROD_W = 33;  // subcarrier product, modulo 2^33
+  localparam int OFFSET_TAPS = 4;  // VE, E, L, VL
+
+  localparam logic [NOISE_LFSR_W-1:0] NOISE_SEED = 15'h4000;
+
+  // ---------------------------------------------------------------------------
+  // Private context layout (ctx_priv_t)
+  // ---------------------------------------------------------------------------
+  localparam int PRIV_USED_W = TAPS * 64 + 2 * 2 * LFSR_W + NOISE_LFSR_W + 2 * INTEG_W + 1;
+  localparam int PRIV_SPARE_W = CTX_PRIV_W - PRIV_USED_W;
+
+  typedef struct packed {
+    logic [PRIV_SPARE_W-1:0] spare;
+    sum_t [TAPS-1:0]         sums;        // open integration sums
+    lfsr_pair_t [1:0]        base_state;  // LFSR states at prompt chip - 1
+    logic [NOISE_LFSR_W-1:0] noise;       // noise register at the prompt chip
+    logic [1:0][INTEG_W-1:0] periods;     // epochs in the open integration
+    logic                    data_first;  // data integration not yet closed
+  } lane_priv_t;
+
+  // ---------------------------------------------------------------------------
+  // NCO state at one sample, for dumps and tick latches
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [1:0][SEC_W-1:0]   sec;
+    logic [1:0][INTEG_W-1:0] integ;
+    logic [31:0]             epoch;
+  } lane_count_t;
+
+  typedef struct packed {
+    logic [63:0]       carr;   // {cycles, phase}
+    logic [31:0]       frac;
+    logic [CHIP_W-1:0] chip;
+    lane_count_t       count;
+  } lane_snap_t;
+
+  // ---------------------------------------------------------------------------
+  // Event side of a beat, carried along the pipeline
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                    dump0;
+    logic                    dump1;
+    logic                    tick;
+    logic                    tick_first;  // tick sample before the epoch
+    logic [1:0]              partial;
+    logic [1:0][INTEG_W-1:0] periods;
+    sidx_t                   dump_sidx;
+    sidx_t                   tick_sidx;
+    logic [15:0]             tick_num;
+    lane_snap_t              dump_snap;
+    lane_snap_t              tick_snap;
+  } lane_evinfo_t;
+
+  // ---------------------------------------------------------------------------
+  // Issue to per-sample NCO stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                    set;
+    logic                    last;
+    logic                    discard;
+    beat_t                   samples;
+    logic [WIN_CHIPS-1:0]    win0;
+    logic [WIN_CHIPS-1:0]    win1;
+    logic [NOISE_BITS-1:0]   noise;
+    logic [63:0]             carr;
+    logic [31:0]             frac;
+    logic [34:0]             sum4;
+    logic [CHIP_W-1:0]       chip;
+    logic [CHIP_W-1:0]       to_epoch;
+    logic                    epoch;
+    logic                    dump0;
+    logic                    dump1;
+    logic                    tick;
+    logic [1:0]              tick_pos;
+    lane_count_t             pre;
+    lane_count_t             post;
+    logic [1:0][INTEG_W-1:0] periods;
+    logic [1:0]              partial;
+    logic [BEAT_W-1:0]       beat;
+    sidx_t                   tick_sidx;
+    logic [15:0]             tick_num;
+    logic [31:0]             code_rate;   // effective
+    logic [33:0]             code_rate3;
+    logic [31:0]             carr_rate;
+    logic [63:0]             carr_rate3;
+    blk_t                    block;
+    blk_t                    block_next;
+  } lane_issue_t;
+
+  // ---------------------------------------------------------------------------
+  // Per-sample stage to tap stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                          set;
+    logic                          last;
+    logic                          discard;
+    beat_t                         samples;
+    logic [WIN_CHIPS-1:0]          win0;
+    logic [WIN_CHIPS-1:0]          win1;
+    logic [NOISE_BITS-1:0]         noise;
+    logic [BEAT_SAMPLES-1:0][2:0]  phase;     // carrier phase[31:29]
+    logic [BEAT_SAMPLES-1:0][31:0] frac;
+    logic [BEAT_SAMPLES-1:0][1:0]  adv;       // prompt chips past sample 0
+    logic [BEAT_SAMPLES-1:0]       pre_mask;  // sample closes the integration
+    lane_evinfo_t                  ev;
+  } lane_samp_t;
+
+  // ---------------------------------------------------------------------------
+  // Tap stage to sum stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                                     set;
+    logic                                     last;
+    logic                                     discard;
+    logic [BEAT_SAMPLES-1:0][1:0][WIPE_W-1:0] wiped;     // [k][1]=I, [0]=Q
+    logic [BEAT_SAMPLES-1:0][TAPS-1:0]        chip;
+    logic [BEAT_SAMPLES-1:0][OFFSET_TAPS-1:0] odd_fix;
+    logic [BEAT_SAMPLES-1:0][KPROD_W-1:0]     kfrac;
+    logic [BEAT_SAMPLES-1:0]                  pre_mask;
+    lane_evinfo_t                             ev;
+  } lane_tap_t;
+
+  // ---------------------------------------------------------------------------
+  // Sum stage to accumulator stage
+  // ---------------------------------------------------------------------------
+  typedef logic signed [PART_W-1:0] part_t;
+
+  typedef struct packed {
+    logic                  set;
+    logic                  last;
+    logic                  discard;
+    part_t [TAPS-1:0][1:0] pre;      // [tap][1]=I, [0]=Q
+    part_t [TAPS-1:0][1:0] post;
+    part_t [TAPS-1:0][1:0] full;
+    lane_evinfo_t          ev;
+  } lane_part_t;
+
+  // Event plus the set that owns it
+  typedef struct packed {
+    logic   set;
+    event_t ev;
+  } lane_event_t;
+
+endpackage

@@ -1,0 +1,117 @@
+// =============================================================================
+// dgn_lane_sum.sv : subcarrier, replica signs and beat partial sums
+// =============================================================================
+
+module dgn_lane_sum
+  import dgn_pkg::*;
+  import dgn_lane_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_valid,
+    input lane_tap_t i_tap,
+
+    // Per-set constants
+    input logic [SETS-1:0]                               i_boc_en,
+    input logic [SETS-1:0]                               i_boc_cos,
+    input logic [SETS-1:0][OFFSET_TAPS-1:0][KPROD_W-1:0] i_koffset,  // K * offset, VE E L VL
+
+    output logic       o_valid,
+    output lane_part_t o_part
+);
+
+  // ---------------------------------------------------------------------------
+  // Replica sign per tap and sample
+  // ---------------------------------------------------------------------------
+  logic [BEAT_SAMPLES-1:0][TAPS-1:0] negate;
+
+  always_comb begin
+    for (int k = 0; k < BEAT_SAMPLES; k++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        /* verilator lint_off UNUSEDSIGNAL */  // the subcarrier sign needs bits 32 and 31 only
+        logic [KPROD_W-1:0] prod;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic               b32;
+        logic               b31;
+        logic               sub_neg;
+        int                 x;
+        x = (tap == TAP_VE) ? 0 : (tap == TAP_E) ? 1 : (tap == TAP_L) ? 2 : 3;
+        if (tap == TAP_P || tap == TAP_AUX) begin
+          prod = i_tap.kfrac[k];
+          b32  = prod[32];
+        end else begin
+          prod = i_tap.kfrac[k] + i_koffset[i_tap.set][x];
+          b32  = prod[32] ^ i_tap.odd_fix[k][x];
+        end
+        b31            = prod[31];
+        sub_neg        = i_boc_cos[i_tap.set] ? (b32 ^ b31) : b32;
+        negate[k][tap] = i_tap.chip[k][tap] ^ (i_boc_en[i_tap.set] && sub_neg);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partial sums before and after the epoch sample
+  // ---------------------------------------------------------------------------
+  part_t [TAPS-1:0][1:0] pre;
+  part_t [TAPS-1:0][1:0] post;
+  part_t [TAPS-1:0][1:0] full;
+
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int iq = 0; iq < 2; iq++) begin
+        pre[tap][iq]  = '0;
+        post[tap][iq] = '0;
+        full[tap][iq] = '0;
+        for (int k = 0; k < BEAT_SAMPLES; k++) begin
+          part_t value;
+          value = PART_W'(signed'(i_tap.wiped[k][iq]));
+          if (negate[k][tap]) begin
+            value = -value;
+          end
+          full[tap][iq] = full[tap][iq] + value;
+          if (i_tap.pre_mask[k]) begin
+            pre[tap][iq] = pre[tap][iq] + value;
+          end else begin
+            post[tap][iq] = post[tap][iq] + value;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      o_part.set     <= i_tap.set;
+      o_part.last    <= i_tap.last;
+      o_part.discard <= i_tap.discard;
+      o_part.pre     <= pre;
+      o_part.post    <= post;
+      o_part.full    <= full;
+      o_part.ev      <= i_tap.ev;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_split_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> o_part.full[TAP_P][1] == o_part.pre[TAP_P][1] + o_part.post[TAP_P][1])
+  else $error("dgn_lane_sum: split sums do not add up");
+`endif
+
+endmodule

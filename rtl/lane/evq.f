@@ -1,0 +1,1 @@
+rtl/lane/dgn_evq.sv
