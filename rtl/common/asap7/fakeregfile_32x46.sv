@@ -1,0 +1,34 @@
+// =============================================================================
+// fakeregfile_32x46.sv : simulation model of the ASAP7 fakeregfile_32x46 macro
+// =============================================================================
+
+module fakeregfile_32x46 (
+    input logic        wclk,
+    input logic        wen_in,
+    input logic [ 4:0] waddr_in,
+    input logic [45:0] wdata_in,
+    input logic [45:0] wmask_in,
+
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out
+);
+
+  // Bit-masked write. A read in the same clock as a write to its address
+  // returns the old contents, and rdata_out holds while ren_in is low.
+  logic [45:0] mem_r[32];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_r[waddr_in] <= (mem_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_r[raddr_in];
+    end
+  end
+
+endmodule
