@@ -1,0 +1,205 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, mutants and the ASAP7 flow
+# =============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+PYTHON        ?= python3
+VERILATOR     ?= verilator
+SLANG         ?= slang
+YOSYS         ?= yosys
+VERIBLE_FMT   ?= verible-verilog-format
+
+BUILD         ?= build
+TEST_BUILD    ?= $(BUILD)/test
+RTL_ROOT      ?= rtl
+JOBS          ?= $(shell nproc)
+TEST_TIMEOUT  ?= 600
+TOP           := dgn_top
+
+RTL_ROOT_ABS  := $(abspath $(RTL_ROOT))
+TEST_BUILD_ABS = $(abspath $(TEST_BUILD))
+WAIVERS       := $(abspath scripts/verilator_waivers.vlt)
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+# The default build and both ends of every parameter, one changed at a time
+BUILDS              := default ch8 ch128 st1 sb2 fft1024
+PARAMS.default      := CHANNELS=64  STREAMS=4 SAMPLE_BITS=4 FFT_MAX=8192
+PARAMS.ch8          := CHANNELS=8   STREAMS=4 SAMPLE_BITS=4 FFT_MAX=8192
+PARAMS.ch128        := CHANNELS=128 STREAMS=4 SAMPLE_BITS=4 FFT_MAX=8192
+PARAMS.st1          := CHANNELS=64  STREAMS=1 SAMPLE_BITS=4 FFT_MAX=8192
+PARAMS.sb2          := CHANNELS=64  STREAMS=4 SAMPLE_BITS=2 FFT_MAX=8192
+PARAMS.fft1024      := CHANNELS=64  STREAMS=4 SAMPLE_BITS=4 FFT_MAX=1024
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+# Paths under rtl/ resolve through RTL_ROOT, so a test can run on a copy.
+# A missing list or file leaves a word that makes the tool fail.
+rtl_files = $(shell $(PYTHON) scripts/flist.py --root $(RTL_ROOT_ABS) $(1) \
+                || echo __file_list_error__)
+rtl_path  = $(if $(filter rtl/%,$(1)),$(RTL_ROOT_ABS)/$(patsubst rtl/%,%,$(1)),$(abspath $(1)))
+sources   = $(foreach s,$(1),$(if $(filter %.f,$(s)),$(call rtl_files,$(s)),$(call rtl_path,$(s))))
+
+# -----------------------------------------------------------------------------
+# Verilator
+# -----------------------------------------------------------------------------
+# Warnings stay fatal. Testbench waivers live in the waiver file with reasons.
+VERILATOR_FLAGS := -Wall --timing --assert --timescale 1ns/1ps \
+                   --x-assign unique --x-initial unique \
+                   -O3 -CFLAGS -O2 --build-jobs 1 $(WAIVERS)
+VERILATOR_RUN   := +verilator+rand+reset+2
+
+# $(call verilator_build,BUILD,TOP,SOURCES,EXTRA_FLAGS)
+# SOURCES holds .f lists and testbench files. Builds sharing a directory are
+# serialized by a lock, and Verilator skips a build whose inputs are unchanged.
+define verilator_build
+.PHONY: build.$(1)
+build.$(1):
+	@mkdir -p $$(TEST_BUILD_ABS)/$(1)
+	@flock $$(TEST_BUILD_ABS)/$(1)/lock $$(VERILATOR) $$(VERILATOR_FLAGS) --binary \
+	    --top-module $(2) -Mdir $$(TEST_BUILD_ABS)/$(1)/obj -o sim $(4) \
+	    $$(call sources,$(3)) > $$(TEST_BUILD_ABS)/$(1)/build.log 2>&1 \
+	    || { tail -n 40 $$(TEST_BUILD_ABS)/$(1)/build.log; exit 1; }
+endef
+
+# $(call verilator_run,TEST,BUILD,SEED,PLUSARGS)
+define verilator_run
+TESTS += $(1)
+.PHONY: test.$(1)
+$(if $(filter $(1),$(2)),,build.$(1): build.$(2))
+test.$(1): build.$(2)
+	@mkdir -p $$(TEST_BUILD_ABS)/run.$(1)
+	cd $$(TEST_BUILD_ABS)/run.$(1) && $$(TEST_BUILD_ABS)/$(2)/obj/sim \
+	    +verilator+seed+$(3) $$(VERILATOR_RUN) $(4)
+endef
+
+define newline
+
+
+endef
+
+# $(call verilator_test,TEST,TOP,SOURCES,SEED,EXTRA_FLAGS,PLUSARGS)
+verilator_test = $(call verilator_build,$(1),$(2),$(3),$(5))$(newline)$(call verilator_run,$(1),$(1),$(4),$(6))
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Each dv/unit/<unit>/tests.mk and dv/top/tests.mk appends its test names to
+# TESTS and defines, for every name, a phony build.<name> that only builds and
+# a phony test.<name> that builds, runs and exits non-zero on a failure. The
+# macros above define both. RTL is read only through .f lists, so RTL_ROOT
+# can point a test at a mutated copy.
+TESTS :=
+include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
+DUPLICATES = $(strip $(foreach t,$(sort $(TESTS)),$(if $(filter-out 1,$(words $(filter $(t),$(TESTS)))),$(t))))
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: help lint lint-regs lint-common elab test synth pnr mutants mutants-ci \
+        format format-check clean
+
+help:
+	@echo "make lint       Verilator -Wall and slang on every shipped build"
+	@echo "make test       every test, or one with T=<name>"
+	@echo "make elab       Yosys elaboration checks of the default build"
+	@echo "make synth      ASAP7 synthesis (OpenROAD flow)"
+	@echo "make pnr        ASAP7 place and route (OpenROAD flow)"
+	@echo "make mutants    every row of the mutant table (mutants-ci: CI units)"
+	@echo "make format     verible-verilog-format on rtl/"
+	@echo "make clean      remove $(BUILD)/"
+
+# --- lint --------------------------------------------------------------------
+lint: lint-regs lint-common $(addprefix lint.,$(BUILDS))
+
+lint-regs:
+	@$(PYTHON) scripts/check_regs.py --out $(BUILD)/lint
+
+COMMON_TOPS := dgn_sync2 dgn_pulse_sync dgn_hs_sync dgn_async_fifo dgn_fifo \
+               dgn_rr_arb dgn_ram_sp dgn_ram_1r1w
+# Macro tilings checked by lint: module and parameters
+MACRO_LINT  := dgn_ram_sp:DEPTH=2608:WIDTH=512 dgn_ram_sp:DEPTH=16384:WIDTH=64 \
+               dgn_ram_sp:DEPTH=300:WIDTH=20 dgn_ram_1r1w:DEPTH=128:WIDTH=640 \
+               dgn_ram_1r1w:DEPTH=40:WIDTH=200
+
+lint-common:
+	@for top in $(COMMON_TOPS); do \
+	    echo "lint common $$top"; \
+	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module $$top \
+	        $(call rtl_files,rtl/common/common.f); \
+	done
+	@echo "lint common dgn_fifo OUT_REG=1"
+	@$(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module dgn_fifo -GOUT_REG=1 \
+	    $(call rtl_files,rtl/common/common.f)
+	@for spec in $(MACRO_LINT); do \
+	    set -- $${spec//:/ }; \
+	    echo "lint common $$1 $$2 $$3 with macros"; \
+	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) +define+DGN_ASAP7_MACROS --top-module $$1 \
+	        -G$$2 -G$$3 $(call rtl_files,rtl/common/common.f rtl/common/asap7/models.f); \
+	done
+	@echo "lint common slang"
+	@$(SLANG) -q -Werror $(call rtl_files,rtl/common/common.f)
+	@$(SLANG) -q -Werror -D DGN_ASAP7_MACROS \
+	    $(call rtl_files,rtl/common/common.f rtl/common/asap7/models.f)
+
+lint.%:
+	@echo "lint $(TOP) $(PARAMS.$*)"
+	@$(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module $(TOP) \
+	    $(addprefix -G,$(PARAMS.$*)) $(call rtl_files,rtl/dgn.f)
+	@$(SLANG) -q -Werror --top $(TOP) $(addprefix -G ,$(PARAMS.$*)) $(call rtl_files,rtl/dgn.f)
+
+# --- elab --------------------------------------------------------------------
+elab:
+	@$(PYTHON) scripts/elab.py --root $(RTL_ROOT_ABS) --top $(TOP) --out $(BUILD)/elab \
+	    $(addprefix -G ,$(PARAMS.default))
+
+# --- test --------------------------------------------------------------------
+test:
+	$(if $(TESTS),,$(error no tests are defined))
+	$(if $(filter-out $(TESTS),$(T)),$(error unknown test $(filter-out $(TESTS),$(T))))
+	$(if $(DUPLICATES),$(error tests defined twice: $(DUPLICATES)))
+	@RTL_ROOT=$(RTL_ROOT_ABS) TEST_BUILD=$(TEST_BUILD_ABS) \
+	    dv/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -l $(BUILD)/logs/test \
+	    -k dv/known_issues.txt $(or $(T),$(TESTS))
+
+# --- mutants -----------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+mutants-ci:
+	$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run --ci --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# --- ASAP7 flow --------------------------------------------------------------
+# FLOW_PARAMS overrides top parameters as name/value pairs, for example
+# FLOW_PARAMS="CHANNELS 8 STREAMS 1". Empty means the default build.
+FLOW_PARAMS  ?=
+FLOW_VARIANT ?= $(if $(strip $(FLOW_PARAMS)),$(subst $(eval) ,_,$(strip $(FLOW_PARAMS))),default)
+
+ORFS = $(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow)) \
+       $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/syn) \
+           FLOW_VARIANT=$(FLOW_VARIANT) DGN_ROOT=$(CURDIR) \
+           DGN_TOP_PARAMS="$(FLOW_PARAMS)" DGN_VERILOG_FILES="$(call rtl_files,rtl/dgn.f)"
+
+synth:
+	$(ORFS) synth
+
+pnr:
+	$(ORFS) finish
+
+# --- housekeeping ------------------------------------------------------------
+RTL_SOURCES = $(shell find rtl -name '*.sv')
+
+format:
+	$(VERIBLE_FMT) --inplace $(RTL_SOURCES)
+
+format-check:
+	$(VERIBLE_FMT) --verify --inplace $(RTL_SOURCES)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : parallel test runner with known-issue accounting
+# =============================================================================
+#
+# Usage: run_tests.sh [-j JOBS] [-t SECONDS] [-l LOGDIR] [-k KNOWN] TEST...
+#
+# All tests are built first in one parallel make, then each test runs as
+# 'make test.<name>' under a wall-clock limit. Exit code 77 marks a skipped
+# test, whose reason is the last line of its log. The script fails if any
+# test that is not in the known-issues file fails.
+
+set -uo pipefail
+
+jobs=$(nproc)
+limit=600
+logs=build/logs/test
+known=dv/known_issues.txt
+
+while getopts "j:t:l:k:" option; do
+  case "$option" in
+    j) jobs=$OPTARG ;;
+    t) limit=$OPTARG ;;
+    l) logs=$OPTARG ;;
+    k) known=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+
+if [ $# -eq 0 ]; then
+  echo "run_tests: no tests given" >&2
+  exit 2
+fi
+
+# -----------------------------------------------------------------------------
+# Known issues: one test name and its reason per line
+# -----------------------------------------------------------------------------
+declare -A reason=()
+if [ ! -f "$known" ]; then
+  echo "run_tests: known-issues file $known is missing" >&2
+  exit 2
+fi
+while read -r name text; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  if [ -z "$text" ]; then
+    echo "run_tests: $known: $name has no reason" >&2
+    exit 2
+  fi
+  reason[$name]=$text
+done < "$known"
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+mkdir -p "$logs"
+for name in "$@"; do
+  rm -f "$logs/$name.log" "$logs/$name.rc"
+done
+
+# Build every test first in one parallel make, so builds shared by several
+# tests are made once. The whole phase may take three test limits. A failure
+# or time-out here is ignored, because each test's own run repeats its build
+# under its own limit and reports the result.
+timeout -k 10 $((3 * limit)) make --no-print-directory -s -k -j "$jobs" \
+  $(printf 'build.%s ' "$@") > "$logs/build-all.log" 2>&1 || true
+
+run_one() {
+  local name=$1
+  local start=$SECONDS
+  timeout -k 10 "$limit" make --no-print-directory -s "test.$name" > "$logs/$name.log" 2>&1
+  local rc=$?
+  echo "$rc $((SECONDS - start))" > "$logs/$name.rc"
+}
+export -f run_one
+export logs limit
+
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+passed=0
+failed=0
+skipped=0
+unexpected=0
+for name in "$@"; do
+  read -r rc seconds < "$logs/$name.rc" 2> /dev/null || { rc=255; seconds=0; }
+  known_reason=${reason[$name]:-}
+  if [ "$rc" -eq 77 ]; then
+    skipped=$((skipped + 1))
+    printf 'SKIP   %-40s %4ss  %s\n' "$name" "$seconds" "$(tail -n 1 "$logs/$name.log")"
+  elif [ "$rc" -eq 0 ]; then
+    passed=$((passed + 1))
+    if [ -n "$known_reason" ]; then
+      printf 'XPASS  %-40s %4ss  listed as a known issue: %s\n' "$name" "$seconds" "$known_reason"
+    else
+      printf 'PASS   %-40s %4ss\n' "$name" "$seconds"
+    fi
+  else
+    failed=$((failed + 1))
+    cause="exit $rc"
+    [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ] && cause="timed out after ${limit}s"
+    if [ -n "$known_reason" ]; then
+      printf 'XFAIL  %-40s %4ss  %s (known issue: %s)\n' "$name" "$seconds" "$cause" "$known_reason"
+    else
+      unexpected=$((unexpected + 1))
+      printf 'FAIL   %-40s %4ss  %s, log %s\n' "$name" "$seconds" "$cause" "$logs/$name.log"
+      tail -n 15 "$logs/$name.log" | sed 's/^/       | /'
+    fi
+  fi
+done
+
+summary="$passed passed, $failed failed"
+[ "$skipped" -gt 0 ] && summary="$summary, $skipped skipped"
+echo "$summary"
+[ "$unexpected" -eq 0 ]

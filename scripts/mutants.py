@@ -1,0 +1,412 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+"""Draw one-line RTL mutants and run them against their tests.
+
+run   Copies rtl/ to build/mutants/<id>/rtl for every row of the mutant table,
+      applies the row's substitution there and runs the row's test on the copy
+      (make build.<test> and test.<test> with RTL_ROOT set). A failing test or
+      watchdog kills the mutant. A build error, a time-out, a test that fails
+      on the unmutated RTL and a row whose old text no longer matches decide
+      nothing and are reported as such. With --ci only the units listed in
+      dv/mutants/ci_units.txt run.
+
+draw  Lists the mutable lines of rtl/<unit>/*.sv, draws --count of them once
+      with shuf fed by a stream seeded from --seed, picks each line's operator
+      from the fixed list below and prints the new rows. Lines already in the
+      table are never drawn again, and --append adds the rows to the table.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(REPO, "dv/mutants/table.tsv")
+CI_UNITS = os.path.join(REPO, "dv/mutants/ci_units.txt")
+WORK = os.path.join(REPO, "build/mutants")
+COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
+
+# -----------------------------------------------------------------------------
+# Operators, in the fixed order used by draw
+# -----------------------------------------------------------------------------
+
+
+def _close_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def _depths(text):
+    depth = 0
+    result = []
+    for char in text:
+        if char == ")":
+            depth -= 1
+        result.append(depth)
+        if char == "(":
+            depth += 1
+    return result
+
+
+def invert_condition(text):
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    open_at = match.end() - 1
+    close_at = _close_paren(text, open_at)
+    if close_at < 0:
+        return None
+    return f"{text[:open_at + 1]}!({text[open_at + 1:close_at]}){text[close_at:]}"
+
+
+def swap_equality(text):
+    match = re.search(r"(==|!=)(?!=)", text)
+    if not match or text[match.start() - 1:match.start()] in "<>=!":
+        return None
+    other = "!=" if match.group(1) == "==" else "=="
+    return text[:match.start()] + other + text[match.end():]
+
+
+def constant_off_by_one(text):
+    brackets = 0
+    for index, char in enumerate(text):
+        brackets += char == "["
+        brackets -= char == "]"
+        if brackets or not char.isdigit() or (index and (text[index - 1].isalnum() or text[index - 1] in "_'$")):
+            continue
+        match = re.match(r"(\d+)'([dh])([0-9a-fA-F_]+)|(\d+)(?![\w'.])", text[index:])
+        if not match:
+            continue
+        if match.group(4) is not None:
+            value = int(match.group(4)) + 1
+            return text[:index] + str(value) + text[index + match.end():]
+        size, base, digits = match.group(1), match.group(2), match.group(3).replace("_", "")
+        radix = 10 if base == "d" else 16
+        value = (int(digits, radix) + 1) % (1 << int(size))
+        shown = str(value) if base == "d" else f"{value:0{len(digits)}X}"
+        return f"{text[:index]}{size}'{base}{shown}{text[index + match.end():]}"
+    return None
+
+
+def swap_plus_minus(text):
+    match = re.search(r" ([+-]) ", text)
+    if not match:
+        return None
+    other = "-" if match.group(1) == "+" else "+"
+    return f"{text[:match.start()]} {other} {text[match.end():]}"
+
+
+def drop_term(text):
+    match = re.search(r"\s*(&&|\|\|)\s*", text)
+    if not match:
+        return None
+    depth = 0
+    end = match.end()
+    while end < len(text):
+        char = text[end]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and (text.startswith("&&", end) or text.startswith("||", end) or char in ";?,"):
+            break
+        end += 1
+    left = text[:match.start()].rstrip()
+    rest = text[end:].lstrip()
+    joiner = "" if not rest or rest[0] in ");,?]}" else " "
+    result = left + joiner + rest
+    return result if result != text else None
+
+
+def stuck_reset_value(text):
+    match = re.search(r"<=\s*('0|'1|1'b0|1'b1)\s*;", text)
+    if not match:
+        return None
+    flipped = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}[match.group(1)]
+    return text[:match.start(1)] + flipped + text[match.end(1):]
+
+
+def swap_less_equal(text):
+    depths = _depths(text)
+    for match in re.finditer(r"(<=|>=|<(?![<=])|>(?![>=]))", text):
+        if depths[match.start()] < 1 or text[match.start() - 1:match.start()] in "<>=":
+            continue
+        other = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+        return text[:match.start()] + other + text[match.end():]
+    return None
+
+
+OPERATORS = [
+    ("invert-condition", invert_condition),
+    ("swap-eq-ne", swap_equality),
+    ("constant-off-by-one", constant_off_by_one),
+    ("swap-plus-minus", swap_plus_minus),
+    ("drop-term", drop_term),
+    ("stuck-reset-value", stuck_reset_value),
+    ("swap-lt-le", swap_less_equal),
+]
+OPERATOR_BY_NAME = dict(OPERATORS)
+
+SKIP_LINE = re.compile(r"^\s*(//|/\*|\*|`|input\b|output\b|inout\b|logic\b|wire\b|reg\b|"
+                       r"localparam\b|parameter\b|typedef\b|module\b|endmodule\b|import\b|"
+                       r"package\b|function\b|task\b|assert\b|assume\b|cover\b|else\s+\$|\$)")
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+
+
+def read_table():
+    rows = []
+    if not os.path.isfile(TABLE):
+        raise FileNotFoundError(f"mutant table {os.path.relpath(TABLE, REPO)} is missing")
+    with open(TABLE, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != len(COLUMNS):
+                raise ValueError(f"table line {number} has {len(fields)} columns, not {len(COLUMNS)}")
+            row = dict(zip(COLUMNS, fields))
+            row["line"] = int(row["line"])
+            rows.append(row)
+    return rows
+
+
+def read_list(path):
+    if not os.path.isfile(path):
+        return []
+    with open(path, encoding="utf-8") as handle:
+        return [line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()]
+
+
+# -----------------------------------------------------------------------------
+# run
+# -----------------------------------------------------------------------------
+
+
+def make(target, rtl_root, test_build, timeout):
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    command = ["make", "-s", "--no-print-directory", "-C", REPO, target,
+               f"RTL_ROOT={rtl_root}", f"TEST_BUILD={test_build}"]
+    try:
+        result = subprocess.run(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=timeout, start_new_session=True, check=False)
+    except subprocess.TimeoutExpired as expired:
+        return "timeout", expired.stdout or ""
+    return result.returncode, result.stdout
+
+
+def run_test(name, rtl_root, test_build, timeout, log_path):
+    outcome = None
+    with open(log_path, "w", encoding="utf-8") as log:
+        for step in ("build", "test"):
+            status, output = make(f"{step}.{name}", rtl_root, test_build, timeout)
+            log.write(f"=== make {step}.{name}: {status}\n{output}\n")
+            if status == "timeout":
+                outcome = f"{step} timeout"
+                break
+            if status != 0 and step == "build" and f"No rule to make target '{step}.{name}'" in output:
+                outcome = f"no build.{name} target, so a build error cannot be told from a kill"
+                break
+            if status != 0:
+                outcome = "build error" if step == "build" else "failed"
+                break
+        else:
+            outcome = "passed"
+    return outcome
+
+
+def apply_row(row, copy_root):
+    path = os.path.join(copy_root, row["file"][len("rtl/"):])
+    if not row["file"].startswith("rtl/") or not os.path.isfile(path):
+        return f"file {row['file']} is gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].count(row["old"]) != 1:
+        return f"old text no longer matches {row['file']}:{row['line']}"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return None
+
+
+def run_row(row, timeout, baseline):
+    folder = os.path.join(WORK, row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    if row["test"] in ("", "-"):
+        return "no test"
+    if baseline.get(row["test"]) != "passed":
+        return f"undecided, test fails without the mutant ({baseline.get(row['test'])})"
+    copy_root = os.path.join(folder, "rtl")
+    shutil.copytree(os.path.join(REPO, "rtl"), copy_root)
+    problem = apply_row(row, copy_root)
+    if problem:
+        return f"stale, {problem}"
+    outcome = run_test(row["test"], copy_root, os.path.join(folder, "test"), timeout,
+                       os.path.join(folder, "run.log"))
+    if outcome == "failed":
+        return "killed"
+    if outcome == "passed":
+        return "survived"
+    return f"undecided, {outcome}"
+
+
+def command_run(args):
+    rows = read_table()
+    if args.ci:
+        units = set(read_list(CI_UNITS))
+        rows = [row for row in rows if row["unit"] in units]
+        if not rows:
+            print("no mutant rows enabled")
+            return 0
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if not rows:
+        print("mutants: FAIL, the mutant table has no rows to run")
+        return 1
+
+    os.makedirs(WORK, exist_ok=True)
+    tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {
+            test: pool.submit(run_test, test, os.path.join(REPO, "rtl"),
+                              os.path.join(WORK, "baseline", "test"), args.timeout,
+                              os.path.join(WORK, f"baseline.{test}.log"))
+            for test in tests
+        }
+        baseline = {test: future.result() for test, future in futures.items()}
+        results = list(pool.map(lambda row: run_row(row, args.timeout, baseline), rows))
+
+    killed = 0
+    survived = 0
+    for row, result in zip(rows, results):
+        killed += result == "killed"
+        survived += result == "survived"
+        print(f"{row['id']:6} {row['unit']:9} {row['file']}:{row['line']:<5} {row['operator']:20} "
+              f"{row['test']:30} {result.upper() if result in ('killed', 'survived') else result}")
+    undecided = len(rows) - killed - survived
+    print(f"mutants: {killed} killed, {survived} survived, {undecided} undecided")
+    return 0 if killed == len(rows) else 1
+
+
+# -----------------------------------------------------------------------------
+# draw
+# -----------------------------------------------------------------------------
+
+
+def seeded_stream(seed, size=1 << 20):
+    path = os.path.join(WORK, f"random-{seed}.bin")
+    os.makedirs(WORK, exist_ok=True)
+    with open(path, "wb") as handle:
+        for counter in range(size // 32):
+            handle.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
+    return path
+
+
+def mutable_lines(unit):
+    candidates = []
+    for path in sorted(glob.glob(os.path.join(REPO, "rtl", unit, "*.sv"))):
+        if path.endswith("_pkg.sv"):
+            continue
+        relative = os.path.relpath(path, REPO)
+        in_assertions = False
+        with open(path, encoding="utf-8") as handle:
+            for number, raw in enumerate(handle, 1):
+                text = raw.rstrip("\n")
+                if re.match(r"\s*`ifndef\s+SYNTHESIS", text):
+                    in_assertions = True
+                if in_assertions:
+                    in_assertions = not re.match(r"\s*`endif", text)
+                    continue
+                code = text.split("//")[0]
+                if not code.strip() or "\t" in text or SKIP_LINE.match(code):
+                    continue
+                if any(apply(code.strip()) for _, apply in OPERATORS):
+                    candidates.append((relative, number, code.strip()))
+    return candidates
+
+
+def command_draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = [c for c in mutable_lines(args.unit) if (c[0], c[1]) not in taken]
+    if len(candidates) < args.count:
+        print(f"mutants: rtl/{args.unit} has {len(candidates)} undrawn mutable lines, "
+              f"fewer than {args.count}", file=sys.stderr)
+        return 1
+    keys = "\n".join(f"{file}:{line}" for file, line, _ in candidates) + "\n"
+    drawn = subprocess.run(["shuf", "-n", str(args.count), f"--random-source={seeded_stream(args.seed)}"],
+                           input=keys, capture_output=True, text=True, check=True).stdout.split()
+    by_key = {f"{file}:{line}": text for file, line, text in candidates}
+
+    numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"m\d+", row["id"])]
+    next_id = max(numbers, default=0) + 1
+    new_rows = []
+    for key in drawn:
+        file, line = key.rsplit(":", 1)
+        old = by_key[key]
+        usable = [(name, apply) for name, apply in OPERATORS if apply(old)]
+        digest = hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest()
+        name, apply = usable[int(digest, 16) % len(usable)]
+        fields = [f"m{next_id:03d}", args.unit, file, line, name, old, apply(old), args.test]
+        new_rows.append("\t".join(fields))
+        next_id += 1
+
+    print("\n".join(new_rows))
+    if args.append:
+        with open(TABLE, "a", encoding="utf-8") as handle:
+            handle.write("\n".join(new_rows) + "\n")
+    return 0
+
+
+def main():
+    global WORK, TABLE  # pylint: disable=global-statement
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0],
+                                     formatter_class=argparse.RawDescriptionHelpFormatter,
+                                     epilog=__doc__.split("\n", 2)[2])
+    parser.add_argument("--work", default=WORK, help="folder for copies and builds")
+    parser.add_argument("--table", default=TABLE, help="mutant table")
+    commands = parser.add_subparsers(dest="command", required=True)
+    run = commands.add_parser("run")
+    run.add_argument("--ci", action="store_true", help="only units in dv/mutants/ci_units.txt")
+    run.add_argument("--jobs", type=int, default=os.cpu_count())
+    run.add_argument("--timeout", type=int, default=600, help="seconds per make step")
+    run.add_argument("--only", nargs="*", help="row ids")
+    draw = commands.add_parser("draw")
+    draw.add_argument("--unit", required=True)
+    draw.add_argument("--count", type=int, required=True)
+    draw.add_argument("--seed", type=int, required=True)
+    draw.add_argument("--test", default="-", help="test that should kill the mutants")
+    draw.add_argument("--append", action="store_true", help="append the rows to the table")
+    args = parser.parse_args()
+    WORK = os.path.abspath(args.work)
+    TABLE = os.path.abspath(args.table)
+    try:
+        return command_run(args) if args.command == "run" else command_draw(args)
+    except (OSError, ValueError, subprocess.CalledProcessError) as error:
+        print(f"mutants: FAIL, {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for dgn_top on ASAP7
+# =============================================================================
+# The project Makefile supplies DGN_ROOT, DGN_VERILOG_FILES (rtl/dgn.f
+# expanded) and DGN_TOP_PARAMS (empty for the default build).
+
+export DESIGN_NAME        = dgn_top
+export DESIGN_NICKNAME    = dgn
+export PLATFORM           = asap7
+
+export VERILOG_FILES      = $(DGN_VERILOG_FILES)
+export VERILOG_DEFINES    = -D DGN_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(DGN_TOP_PARAMS)
+export SDC_FILE           = $(DGN_ROOT)/syn/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+# Every macro that dgn_ram_sp and dgn_ram_1r1w can tile. The flow reads the
+# Liberty views as black boxes, so the simulation models are not read here.
+DGN_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS    = $(foreach m,$(DGN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(DGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export PLACE_DENSITY      = 0.60

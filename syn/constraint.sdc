@@ -1,0 +1,65 @@
+# =============================================================================
+# constraint.sdc : clocks and port timing for dgn_top (times in ps)
+# =============================================================================
+
+current_design dgn_top
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+# Core clock 327.36 MHz (320 x 1.023 MHz), sample clock 81.84 MHz. Both come
+# from the receiver TCXO but no phase relation is guaranteed, so every path
+# between them is cut and crosses only through the synchronizer wrappers.
+# The flow takes the synthesis delay target from the first clk_period
+# setting, so the core period keeps that name.
+set clk_period    3055
+set sample_period 12219
+
+create_clock -name core_clk   -period $clk_period    [get_ports i_clk]
+create_clock -name sample_clk -period $sample_period [get_ports i_sclk]
+set_clock_groups -asynchronous -group {core_clk} -group {sample_clk}
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+# Sample-domain ports are the RF input and its reset. o_pps is registered in
+# the sample domain. Every other port belongs to the core clock.
+set core_inputs    {}
+set sample_inputs  {}
+set core_outputs   {}
+set sample_outputs {}
+
+foreach port [all_inputs] {
+  set name [get_property $port name]
+  if {$name in {i_clk i_sclk}} {
+    continue
+  } elseif {[regexp {^(i_srst_n|i_rf_)} $name]} {
+    lappend sample_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+
+foreach port [all_outputs] {
+  if {[regexp {^o_pps} [get_property $port name]]} {
+    lappend sample_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+# The external logic takes 40 % of the period at most and 5 % at least on
+# inputs. Outputs must be valid 40 % of the period before the edge and held
+# 5 % after it.
+set io_max 0.40
+set io_min 0.05
+
+set_input_delay  -clock core_clk   -max [expr {$clk_period * $io_max}]    $core_inputs
+set_input_delay  -clock core_clk   -min [expr {$clk_period * $io_min}]    $core_inputs
+set_output_delay -clock core_clk   -max [expr {$clk_period * $io_max}]    $core_outputs
+set_output_delay -clock core_clk   -min [expr {-$clk_period * $io_min}]   $core_outputs
+
+set_input_delay  -clock sample_clk -max [expr {$sample_period * $io_max}] $sample_inputs
+set_input_delay  -clock sample_clk -min [expr {$sample_period * $io_min}] $sample_inputs
+set_output_delay -clock sample_clk -max [expr {$sample_period * $io_max}] $sample_outputs
+set_output_delay -clock sample_clk -min [expr {-$sample_period * $io_min}] $sample_outputs
