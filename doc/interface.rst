@@ -319,7 +319,8 @@ is not processed.
 Each read of a ring word of block b by a lane also checks ``W - b <= 162``.
 If the check fails the ring word may already be overwritten. The lane then
 discards every result of that block from the failing word on: it pushes no
-further event for the block, and at the end of the block the channel is
+further event for the block, except a dump whose sample t is the failing
+word's first sample, because its integration closed before that word, and at the end of the block the channel is
 stopped with an overrun exactly as at dispatch, with error code
 ERR_OVERRUN_READ. Events pushed before the failing word stand.
 
@@ -347,7 +348,7 @@ channel's code NCO, code length L and modulation.
 Primary codes
 -------------
 
-Each component's primary code has L chips (1 to 16,383), numbered 0 to L-1.
+Each component's primary code has L chips (5 to 16,383), numbered 0 to L-1.
 Chip value 0 maps to +1 and chip value 1 to -1.
 
 LFSR codes (SRC_LFSR). Two Fibonacci registers A and B of ``NA`` and ``NB``
@@ -499,8 +500,10 @@ first. Any number of dumps can fall in one block.
 A pilot dump carries the VE, E, P, L and VL sums and, in single mode, the AUX
 sums. In pair mode the pilot dump's AUX sums are zero, and the data dump
 carries only the AUX sums (the other five are zero). A dump carries
-``partial = 1`` if it closes the first integration after START. Its
-``periods`` field counts the epochs in the closed integration.
+``partial = 1`` if it closes the first integration of its own component
+after START. Its ``periods`` field counts the epochs in the closed
+integration. The state fields of a dump event are those of sample t, its
+code_rate is the effective rate and its tick_num is zero.
 
 Tick latches
 ------------
@@ -570,7 +573,7 @@ block is not dispatched.
 
 A refused command sets STATUS.CMD_REFUSED, raises IRQ_CMD_ERROR and writes an
 error record ERR_CMD_REFUSED for the channel. The fields that make
-CONFIGURE refuse are: STREAM not below STREAMS, L of 0, INTEG of 0 or above
+CONFIGURE refuse are: STREAM not below STREAMS, L below 5, INTEG of 0 or above
 20, DATA_INTEG of 0 or above 20 in pair mode, a spacing outside 52 to 1,024,
 a secondary length of 0 or above 1,024, an LFSR length of 0 or above 14
 for an LFSR component, and a BOC ratio of 0 with BOC_EN set. START on an

@@ -133,7 +133,7 @@ package dgn_sched_pkg;
   function automatic logic cfg_bad(input ch_cfg_t cfg, input int unsigned streams);
     logic bad;
     bad = (32'(cfg.stream) >= streams);
-    bad = bad || (cfg.code_len == '0);
+    bad = bad || (cfg.code_len < CHIP_W'(5));
     bad = bad || integ_bad(cfg.integ);
     bad = bad || (cfg.pair && integ_bad(cfg.data_integ));
     bad = bad || spacing_bad(cfg.spacing1) || spacing_bad(cfg.spacing2);
