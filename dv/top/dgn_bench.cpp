@@ -1,0 +1,404 @@
+// =============================================================================
+// dgn_bench.cpp : Verilator harness around dgn_top
+// =============================================================================
+#include "dgn_bench.h"
+
+#include <cstdio>
+
+#include "verilated.h"
+
+namespace dgn {
+
+void fail(const std::string& what) { throw TestFailure{what}; }
+
+void expect(bool cond, const std::string& what) {
+  if (!cond) fail(what);
+}
+
+static std::string hex(uint64_t v) {
+  char b[32];
+  std::snprintf(b, sizeof b, "0x%llx", (unsigned long long)v);
+  return b;
+}
+
+// =============================================================================
+// Construction
+// =============================================================================
+Bench::Bench(int argc, char** argv, uint64_t seed)
+    : params{DGN_CHANNELS, DGN_STREAMS, DGN_SAMPLE_BITS, DGN_FFT_MAX}, model(params), rng(seed) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::assertOn(true);
+  top = std::make_unique<Vdgn_top>();
+  pb_cur_.resize(params.streams);
+  next_core_ = 0;
+  next_samp_ = 777;   // unrelated phase of the sample clock
+
+  top->i_clk = 0;
+  top->i_sclk = 0;
+  top->i_rst_n = 0;
+  top->i_srst_n = 0;
+  top->i_rf_valid = 0;
+  top->i_rf_i = 0;
+  top->i_rf_q = 0;
+  top->i_pb_valid = 0;
+  top->i_pb_i = 0;
+  top->i_pb_q = 0;
+  top->i_axil_awvalid = 0;
+  top->i_axil_awaddr = 0;
+  top->i_axil_wvalid = 0;
+  top->i_axil_wdata = 0;
+  top->i_axil_wstrb = 0;
+  top->i_axil_bready = 0;
+  top->i_axil_arvalid = 0;
+  top->i_axil_araddr = 0;
+  top->i_axil_rready = 0;
+  top->i_axi_awready = 0;
+  top->i_axi_wready = 0;
+  top->i_axi_bvalid = 0;
+  top->i_axi_bid = 0;
+  top->i_axi_bresp = 0;
+  top->eval();
+}
+
+Bench::~Bench() { top->final(); }
+
+// =============================================================================
+// Time wheel
+// =============================================================================
+void Bench::advance() {
+  const uint64_t t = std::min(next_core_, next_samp_);
+  const bool core_edge = next_core_ == t;
+  const bool samp_edge = next_samp_ == t;
+  const bool core_rise = core_edge && !clk_;
+  const bool samp_rise = samp_edge && !sclk_;
+
+  if (core_rise) core_pre();
+  if (core_edge) {
+    clk_ = !clk_;
+    top->i_clk = clk_;
+    next_core_ += core_phase_ ? half_core_b_ : half_core_a_;
+    core_phase_ = !core_phase_;
+  }
+  if (samp_edge) {
+    sclk_ = !sclk_;
+    top->i_sclk = sclk_;
+    next_samp_ += samp_phase_ ? half_samp_b_ : half_samp_a_;
+    samp_phase_ = !samp_phase_;
+  }
+  Verilated::threadContextp()->time(t);   // picoseconds, for assertion messages
+  top->eval();
+  t_ = t;
+  if (core_rise) {
+    ++cycle;
+    core_post();
+  }
+  if (samp_rise) {
+    ++scycle;
+    samp_post();
+  }
+  if (core_rise || samp_rise) top->eval();
+  if (watchdog && cycle > watchdog) fail("watchdog: cycle limit " + std::to_string(watchdog) + " reached");
+}
+
+void Bench::run(uint64_t cycles) {
+  const uint64_t end = cycle + cycles;
+  while (cycle < end) advance();
+}
+
+void Bench::run_until(const std::function<bool()>& cond, uint64_t limit, const std::string& what) {
+  const uint64_t end = cycle + limit;
+  while (!cond()) {
+    if (cycle >= end) fail("timeout waiting for " + what);
+    advance();
+  }
+}
+
+void Bench::core_reset(bool assert_reset) {
+  rst_n_ = !assert_reset;
+  top->i_rst_n = rst_n_;
+  if (assert_reset) {
+    // The DUT forgets every outstanding burst
+    axi.aw_q.clear();
+    axi.w_q.clear();
+    axi.w_last.clear();
+    axi.b_q.clear();
+    axi.outstanding = 0;
+    axi.bvalid = false;
+    axi.aw_pending = axi.w_pending = false;
+    top->i_axi_bvalid = 0;
+    ax_ = Axil{};
+    top->i_axil_awvalid = 0;
+    top->i_axil_wvalid = 0;
+    top->i_axil_arvalid = 0;
+    top->i_axil_bready = 0;
+    top->i_axil_rready = 0;
+  }
+}
+
+void Bench::sample_reset(bool assert_reset) {
+  srst_n_ = !assert_reset;
+  top->i_srst_n = srst_n_;
+}
+
+// =============================================================================
+// Core-domain drivers: sample before the edge, drive after it
+// =============================================================================
+void Bench::pack(const Sample* s, uint32_t& iv, uint32_t& qv) const {
+  const uint32_t m = (1u << params.sample_bits) - 1;
+  iv = qv = 0;
+  for (int k = 0; k < params.streams; ++k) {
+    iv |= (uint32_t(s[k].i) & m) << (k * params.sample_bits);
+    qv |= (uint32_t(s[k].q) & m) << (k * params.sample_bits);
+  }
+}
+
+void Bench::core_pre() {
+  // Ports stay closed during a core reset
+  if (!rst_n_) {
+    expect(!top->o_pb_ready, "o_pb_ready high during core reset");
+    expect(!top->o_axil_awready && !top->o_axil_wready && !top->o_axil_arready,
+           "AXI4-Lite ready high during core reset");
+    expect(!top->o_axi_awvalid && !top->o_axi_wvalid, "AXI4 valid high during core reset");
+  }
+
+  // Playback
+  if (pb_valid_ && top->o_pb_ready) {
+    if (feed_model) model.instant(pb_cur_.data());
+    if (on_instant) on_instant(pb_cur_.data());
+    ++pb_taken;
+    pb_valid_ = false;
+  }
+
+  // AXI4-Lite responses
+  if (ax_.active) {
+    if (ax_.is_write) {
+      if (top->i_axil_awvalid && top->o_axil_awready) ax_.aw_done = true;
+      if (top->i_axil_wvalid && top->o_axil_wready) ax_.w_done = true;
+      if (top->o_axil_bvalid) {
+        expect(ax_.aw_done || (top->i_axil_awvalid && top->o_axil_awready), "BVALID before AW accepted");
+        if (ax_.bready) {
+          ax_.resp = top->o_axil_bresp;
+          ax_.done = true;
+        }
+      }
+      expect(!top->o_axil_rvalid, "RVALID during a write");
+    } else {
+      if (top->i_axil_arvalid && top->o_axil_arready) ax_.ar_done = true;
+      if (top->o_axil_rvalid && ax_.rready) {
+        ax_.resp = top->o_axil_rresp;
+        ax_.rdata = top->o_axil_rdata;
+        ax_.done = true;
+      }
+      expect(!top->o_axil_bvalid, "BVALID during a read");
+    }
+  } else if (rst_n_) {
+    expect(!top->o_axil_bvalid && !top->o_axil_rvalid, "AXI4-Lite response without a request");
+  }
+
+  check_axi_master();
+}
+
+void Bench::check_axi_master() {
+  AxiMemory& m = axi;
+  const bool awv = top->o_axi_awvalid, wv = top->o_axi_wvalid;
+
+  // Stability of a pending address or beat
+  if (m.aw_pending) {
+    expect(awv, "AWVALID dropped before AWREADY");
+    expect(top->o_axi_awaddr == m.aw_addr && top->o_axi_awlen == m.aw_len, "AW payload changed while pending");
+  }
+  if (m.w_pending) {
+    expect(wv, "WVALID dropped before WREADY");
+    expect(top->o_axi_wdata == m.w_data && bool(top->o_axi_wlast) == m.w_lastv, "W payload changed while pending");
+  }
+
+  if (awv && m.awready) {
+    const uint64_t a = top->o_axi_awaddr;
+    const unsigned len = top->o_axi_awlen;
+    expect(top->o_axi_awid == 0, "AWID not 0");
+    expect(top->o_axi_awsize == 3, "AWSIZE not 3");
+    expect(top->o_axi_awburst == 1, "AWBURST not INCR");
+    expect(top->o_axi_awcache == 3, "AWCACHE not 0011");
+    expect(top->o_axi_awprot == 0, "AWPROT not 0");
+    expect(len == 7 || len == 0, "AWLEN " + std::to_string(len) + " is neither 7 nor 0");
+    if (len == 7) expect((a & 63) == 0, "record burst not 64-byte aligned: " + hex(a));
+    if (len == 0) expect((a & 7) == 0, "write-back not 8-byte aligned: " + hex(a));
+    m.aw_q.push_back(AxiMemory::Burst{a, len, {}});
+    ++m.outstanding;
+    m.max_outstanding = std::max(m.max_outstanding, m.outstanding);
+    expect(m.outstanding <= 8, "more than eight bursts outstanding");
+    m.aw_pending = false;
+  } else {
+    m.aw_pending = awv;
+    if (awv) {
+      m.aw_addr = top->o_axi_awaddr;
+      m.aw_len = top->o_axi_awlen;
+    }
+  }
+  if (wv && m.wready) {
+    expect(top->o_axi_wstrb == 0xff, "WSTRB not all ones");
+    m.w_q.push_back(top->o_axi_wdata);
+    m.w_last.push_back(top->o_axi_wlast);
+    m.w_pending = false;
+  } else {
+    m.w_pending = wv;
+    if (wv) {
+      m.w_data = top->o_axi_wdata;
+      m.w_lastv = top->o_axi_wlast;
+    }
+  }
+  if (m.bvalid && top->o_axi_bready) {
+    expect(!m.b_q.empty(), "internal: B queue empty");
+    m.b_q.pop_front();
+    expect(m.outstanding > 0, "internal: outstanding underflow");
+    --m.outstanding;
+    m.bvalid = false;
+  }
+
+  // Beats complete a burst in address order
+  while (!m.aw_q.empty() && m.w_q.size() >= m.aw_q.front().len + 1) {
+    AxiMemory::Burst b = m.aw_q.front();
+    m.aw_q.pop_front();
+    for (unsigned k = 0; k <= b.len; ++k) {
+      const bool last = m.w_last.front();
+      expect(last == (k == b.len), "WLAST wrong on beat " + std::to_string(k) + " of burst at " + hex(b.addr));
+      b.data.push_back(m.w_q.front());
+      m.w_q.pop_front();
+      m.w_last.pop_front();
+    }
+    int resp = kRespOkay;
+    auto e = m.error_at.find(b.addr);
+    if (e != m.error_at.end()) resp = e->second;
+    if (resp == kRespOkay) {
+      for (unsigned k = 0; k <= b.len; ++k) m.mem[b.addr + 8 * k] = b.data[k];
+    }
+    if (b.len == 7) ++m.bursts; else ++m.writebacks;
+    const unsigned span = m.b_lat_max - m.b_lat_min + 1;
+    m.b_q.push_back(AxiMemory::Resp{cycle + m.b_lat_min + rng() % span, resp});
+    if (resp == kRespOkay && m.on_write) m.on_write(b.addr, b.len);
+  }
+  // Orphan beats beyond eight bursts would mean W ran ahead without addresses
+  expect(m.w_q.size() <= 64, "W beats far ahead of addresses");
+}
+
+void Bench::core_post() {
+  std::uniform_real_distribution<double> u(0.0, 1.0);
+
+  // Playback: an offered beat stays until it is taken, as the port requires
+  if (!pb_valid_ && rst_n_ && pb_taken < pb_limit) {
+    bool go = pb_mode == PbMode::kFull || (pb_mode == PbMode::kRandom && u(rng) < pb_p) ||
+              (pb_mode == PbMode::kEvery && cycle % pb_every == 0);
+    if (go && source) {
+      source->next(pb_cur_.data());
+      pb_valid_ = true;
+    }
+  }
+  uint32_t iv, qv;
+  pack(pb_cur_.data(), iv, qv);
+  top->i_pb_valid = pb_valid_;
+  top->i_pb_i = iv;
+  top->i_pb_q = qv;
+
+  // AXI4-Lite master
+  if (ax_.active && !ax_.done && rst_n_) {
+    if (ax_.is_write) {
+      if (!ax_.aw_done && ax_.aw_delay > 0) --ax_.aw_delay;
+      if (!ax_.w_done && ax_.w_delay > 0) --ax_.w_delay;
+      top->i_axil_awvalid = !ax_.aw_done && ax_.aw_delay == 0;
+      top->i_axil_awaddr = ax_.addr;
+      top->i_axil_wvalid = !ax_.w_done && ax_.w_delay == 0;
+      top->i_axil_wdata = ax_.data;
+      top->i_axil_wstrb = ax_.strb;
+      ax_.bready = u(rng) < axil_ready_p;
+      top->i_axil_bready = ax_.bready;
+    } else {
+      top->i_axil_arvalid = !ax_.ar_done;
+      top->i_axil_araddr = ax_.addr;
+      ax_.rready = u(rng) < axil_ready_p;
+      top->i_axil_rready = ax_.rready;
+    }
+  } else {
+    top->i_axil_awvalid = 0;
+    top->i_axil_wvalid = 0;
+    top->i_axil_arvalid = 0;
+    top->i_axil_bready = 0;
+    top->i_axil_rready = 0;
+    ax_.bready = ax_.rready = false;
+  }
+
+  // AXI4 memory
+  axi.awready = u(rng) < axi.awready_p;
+  axi.wready = u(rng) < axi.wready_p;
+  if (!axi.bvalid && !axi.b_q.empty() && axi.b_q.front().due <= cycle) {
+    axi.bvalid = true;
+    axi.bresp = axi.b_q.front().resp;
+  }
+  top->i_axi_awready = axi.awready;
+  top->i_axi_wready = axi.wready;
+  top->i_axi_bvalid = axi.bvalid;
+  top->i_axi_bresp = axi.bresp;
+  top->i_axi_bid = 0;
+}
+
+// =============================================================================
+// Sample-domain driver
+// =============================================================================
+void Bench::samp_post() {
+  std::uniform_real_distribution<double> u(0.0, 1.0);
+  const bool go = rf_source && (rf_mode == RfMode::kFull || (rf_mode == RfMode::kRandom && u(rng) < rf_p));
+  top->i_rf_valid = go;
+  if (go) {
+    std::vector<Sample> s(params.streams);
+    rf_source->next(s.data());
+    uint32_t iv, qv;
+    pack(s.data(), iv, qv);
+    top->i_rf_i = iv;
+    top->i_rf_q = qv;
+    rf_sent.push_back(std::move(s));
+  }
+}
+
+// =============================================================================
+// AXI4-Lite helpers
+// =============================================================================
+int Bench::write(uint32_t addr, uint32_t data, uint32_t strb) {
+  ax_ = Axil{};
+  ax_.active = true;
+  ax_.is_write = true;
+  ax_.addr = addr;
+  ax_.data = data;
+  ax_.strb = strb;
+  ax_.aw_delay = int(rng() % 3);
+  ax_.w_delay = int(rng() % 3);
+  run_until([&] { return ax_.done; }, 20000, "AXI4-Lite write response at " + hex(addr));
+  ax_.active = false;
+  ++checks;
+  return ax_.resp;
+}
+
+int Bench::read(uint32_t addr, uint32_t& data) {
+  ax_ = Axil{};
+  ax_.active = true;
+  ax_.is_write = false;
+  ax_.addr = addr;
+  run_until([&] { return ax_.done; }, 20000, "AXI4-Lite read response at " + hex(addr));
+  ax_.active = false;
+  data = ax_.rdata;
+  ++checks;
+  return ax_.resp;
+}
+
+uint32_t Bench::rd(uint32_t addr) {
+  uint32_t d = 0;
+  const int r = read(addr, d);
+  expect(r == kRespOkay, "read of " + hex(addr) + " answered " + std::to_string(r));
+  return d;
+}
+
+void Bench::wr(uint32_t addr, uint32_t data) {
+  const int r = write(addr, data);
+  expect(r == kRespOkay, "write of " + hex(addr) + " answered " + std::to_string(r));
+  model.reg_write(addr, data);
+}
+
+}  // namespace dgn

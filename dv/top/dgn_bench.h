@@ -1,0 +1,177 @@
+// =============================================================================
+// dgn_bench.h : Verilator harness around dgn_top
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vdgn_top.h"
+#include "dgn_model.h"
+#include "dgn_signal.h"
+
+#ifndef DGN_CHANNELS
+#define DGN_CHANNELS 64
+#endif
+#ifndef DGN_STREAMS
+#define DGN_STREAMS 4
+#endif
+#ifndef DGN_SAMPLE_BITS
+#define DGN_SAMPLE_BITS 4
+#endif
+#ifndef DGN_FFT_MAX
+#define DGN_FFT_MAX 8192
+#endif
+
+namespace dgn {
+
+// -----------------------------------------------------------------------------
+// Failure reporting
+// -----------------------------------------------------------------------------
+struct TestFailure {
+  std::string what;
+};
+[[noreturn]] void fail(const std::string& what);
+void expect(bool cond, const std::string& what);
+
+constexpr int kRespOkay   = 0;
+constexpr int kRespSlverr = 2;
+constexpr int kRespDecerr = 3;
+
+// -----------------------------------------------------------------------------
+// Host memory answering the AXI4 master
+// -----------------------------------------------------------------------------
+struct AxiMemory {
+  struct Burst {
+    uint64_t addr;
+    unsigned len;
+    std::vector<uint64_t> data;
+  };
+  struct Resp {
+    uint64_t due;
+    int resp;
+  };
+  std::map<uint64_t, uint64_t> mem;          // 8-byte words by byte address
+  std::map<uint64_t, int>      error_at;     // address to response for a burst there
+  std::deque<Burst>   aw_q;                  // accepted addresses without all data
+  std::deque<uint64_t> w_q;                  // beats not yet matched to an address
+  std::deque<bool>     w_last;
+  std::deque<Resp>     b_q;
+  unsigned outstanding = 0, max_outstanding = 0;
+  uint64_t bursts = 0, writebacks = 0;
+  double   awready_p = 0.7, wready_p = 0.8;
+  unsigned b_lat_min = 1, b_lat_max = 8;
+
+  // Driven values
+  bool awready = false, wready = false, bvalid = false;
+  int  bresp = 0;
+
+  // Stability check state
+  bool     aw_pending = false, w_pending = false;
+  uint64_t aw_addr = 0;
+  unsigned aw_len = 0;
+  uint64_t w_data = 0;
+  bool     w_lastv = false;
+
+  uint64_t read64(uint64_t a) const {
+    auto it = mem.find(a);
+    return it == mem.end() ? 0 : it->second;
+  }
+  std::function<void(uint64_t addr, unsigned len)> on_write;
+};
+
+// -----------------------------------------------------------------------------
+// Bench
+// -----------------------------------------------------------------------------
+class Bench {
+ public:
+  Bench(int argc, char** argv, uint64_t seed);
+  ~Bench();
+
+  Params params;
+  std::unique_ptr<Vdgn_top> top;
+  Model model;
+  std::mt19937_64 rng;
+
+  // Time
+  uint64_t cycle = 0;             // core rising edges
+  uint64_t scycle = 0;            // sample rising edges
+  uint64_t watchdog = 0;          // fail past this many core cycles
+  void advance();
+  void run(uint64_t cycles);
+  void run_until(const std::function<bool()>& cond, uint64_t limit, const std::string& what);
+
+  // Resets
+  void core_reset(bool assert_reset);
+  void sample_reset(bool assert_reset);
+  bool in_core_reset() const { return !rst_n_; }
+
+  // Playback port
+  enum class PbMode { kOff, kFull, kRandom, kEvery };
+  PbMode   pb_mode = PbMode::kOff;
+  double   pb_p = 0.5;
+  unsigned pb_every = 4;                      // kEvery: one beat per this many clocks
+  SignalSource* source = nullptr;
+  uint64_t pb_taken = 0;
+  uint64_t pb_limit = ~uint64_t(0);           // no beat is offered once pb_taken reaches this
+  bool     feed_model = true;
+  std::function<void(const Sample*)> on_instant;
+
+  // RF port
+  enum class RfMode { kOff, kFull, kRandom };
+  RfMode   rf_mode = RfMode::kOff;
+  double   rf_p = 0.5;
+  SignalSource* rf_source = nullptr;
+  std::vector<std::vector<Sample>> rf_sent;   // every strobe driven, in order
+
+  // AXI4-Lite master
+  int  write(uint32_t addr, uint32_t data, uint32_t strb = 0xf);
+  int  read(uint32_t addr, uint32_t& data);
+  uint32_t rd(uint32_t addr);                 // read that must answer OKAY
+  void wr(uint32_t addr, uint32_t data);      // write that must answer OKAY
+  double axil_ready_p = 0.7;
+
+  // AXI4 master memory
+  AxiMemory axi;
+
+  // Checks
+  uint64_t checks = 0;
+  std::string name;
+
+ private:
+  void core_pre();
+  void core_post();
+  void samp_post();
+  void check_axi_master();
+  void pack(const Sample* s, uint32_t& iv, uint32_t& qv) const;
+
+  uint64_t t_ = 0, next_core_ = 0, next_samp_ = 0;
+  uint64_t half_core_a_ = 1527, half_core_b_ = 1528, half_samp_a_ = 6109, half_samp_b_ = 6110;
+  bool clk_ = false, sclk_ = false, core_phase_ = false, samp_phase_ = false;
+  bool rst_n_ = false, srst_n_ = false;
+
+  // Playback state
+  bool pb_valid_ = false;
+  std::vector<Sample> pb_cur_;
+
+  // AXI4-Lite transaction state
+  struct Axil {
+    bool     active = false, is_write = false;
+    bool     aw_done = false, w_done = false, ar_done = false;
+    uint32_t addr = 0, data = 0, strb = 0;
+    bool     done = false;
+    int      resp = 0;
+    uint32_t rdata = 0;
+    int      aw_delay = 0, w_delay = 0;
+    bool     bready = false, rready = false;
+  } ax_;
+};
+
+}  // namespace dgn

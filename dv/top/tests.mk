@@ -1,0 +1,97 @@
+# =============================================================================
+# tests.mk : top-level Verilator tests of dgn_top
+# =============================================================================
+
+TOP_DIR      := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+TOP_ROOT     := $(abspath $(TOP_DIR)/../..)
+TOP_BUILD    ?= $(if $(TEST_BUILD_ABS),$(TEST_BUILD_ABS),$(TOP_ROOT)/build/test)
+TOP_SEED     ?= 1
+VERILATOR    ?= verilator
+
+TOP_CXX_SRC  := $(TOP_ROOT)/dv/top/dgn_tests.cpp \
+                $(TOP_ROOT)/dv/top/dgn_bench.cpp \
+                $(TOP_ROOT)/dv/top/dgn_env.cpp \
+                $(TOP_ROOT)/dv/model/dgn_model.cpp \
+                $(TOP_ROOT)/dv/model/dgn_lockloop.cpp \
+                $(TOP_ROOT)/dv/model/dgn_signal.cpp
+TOP_CXX_HDR  := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h)
+# RTL through the project's file-list expansion when the top Makefile has it,
+# so a copy of rtl/ can stand in; a missing list fails the build
+ifdef rtl_files
+TOP_RTL      := $(call rtl_files,rtl/dgn.f)
+else
+TOP_RTL      := $(shell python3 $(TOP_ROOT)/scripts/flist.py --root $(TOP_ROOT)/rtl rtl/dgn.f || echo __file_list_error__)
+endif
+
+# Builds, shared by the tests: the default and both ends of every parameter
+TOP_CFG_default :=
+TOP_CFG_min     := CHANNELS=8 STREAMS=1 SAMPLE_BITS=2 FFT_MAX=1024
+TOP_CFG_max     := CHANNELS=128 STREAMS=4 SAMPLE_BITS=4 FFT_MAX=8192
+
+# Tests of the default set, within about five minutes on eight cores
+TOP_TESTS := regs gps_l1 multi pair_boc tick_all epoch_swap nco_write abort_dma \
+             overrun oversub r2 r6_light r6_heavy r7 r9 r10 core_reset sample_reset \
+             ring_errors corner
+# Longer runs, outside the default set
+TOP_TESTS_LONG := r1 capacity rf_live
+
+TESTS      += $(addprefix top_,$(TOP_TESTS)) top_corner_min top_corner_max model_selftest model_accuracy
+TESTS_LONG += $(addprefix top_,$(TOP_TESTS_LONG))
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+define TOP_BUILD_RULE
+$(TOP_BUILD)/top_$(1)/Vdgn_top: $(TOP_CXX_SRC) $(TOP_CXX_HDR) $(TOP_RTL)
+	@mkdir -p $(TOP_BUILD)/top_$(1)
+	flock $(TOP_BUILD)/top_$(1)/lock $(VERILATOR) --cc --exe --build -j 2 -O2 --assert \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module dgn_top $(TOP_RTL) \
+	  $(addprefix -G,$(TOP_CFG_$(1))) \
+	  -CFLAGS "-O2 -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model $(addprefix -DDGN_,$(TOP_CFG_$(1)))" \
+	  -Mdir $(TOP_BUILD)/top_$(1)/obj -o ../Vdgn_top \
+	  $(TOP_CXX_SRC) > $(TOP_BUILD)/top_$(1)/build.log 2>&1 || \
+	  (tail -40 $(TOP_BUILD)/top_$(1)/build.log; exit 1)
+endef
+$(foreach c,default min max,$(eval $(call TOP_BUILD_RULE,$(c))))
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# TOP_PLUSARGS passes checker options, for example +step=<channel> or
+# +trace=<channel> when a failure is being narrowed down
+TOP_PLUSARGS ?=
+TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_PLUSARGS)
+
+define TOP_TEST_RULE
+.PHONY: test.top_$(1)
+test.top_$(1): $(TOP_BUILD)/top_$(2)/Vdgn_top
+	@mkdir -p $(TOP_BUILD)/logs
+	@$(TOP_BUILD)/top_$(2)/Vdgn_top +test=$(3) $(TOP_RUN_ARGS) > $(TOP_BUILD)/logs/top_$(1).log 2>&1; \
+	  rc=$$$$?; tail -5 $(TOP_BUILD)/logs/top_$(1).log; \
+	  if [ $$$$rc -eq 77 ]; then exit 77; fi; \
+	  grep -q '^PASS' $(TOP_BUILD)/logs/top_$(1).log && [ $$$$rc -eq 0 ]
+endef
+$(foreach t,$(TOP_TESTS) $(TOP_TESTS_LONG),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
+$(eval $(call TOP_TEST_RULE,corner_min,min,corner))
+$(eval $(call TOP_TEST_RULE,corner_max,max,corner))
+
+# -----------------------------------------------------------------------------
+# Model self-test, no RTL
+# -----------------------------------------------------------------------------
+$(TOP_BUILD)/model/dgn_model_test: $(TOP_ROOT)/dv/model/dgn_model_test.cpp $(TOP_ROOT)/dv/model/dgn_model.cpp \
+                                   $(TOP_ROOT)/dv/model/dgn_lockloop.cpp $(TOP_ROOT)/dv/model/dgn_signal.cpp \
+                                   $(wildcard $(TOP_ROOT)/dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(CXX) -O2 -std=c++17 -Wall -o $@ $(filter %.cpp,$^)
+
+.PHONY: test.model_selftest
+test.model_selftest: $(TOP_BUILD)/model/dgn_model_test
+	@$< > $(TOP_BUILD)/model/selftest.log 2>&1; rc=$$?; tail -20 $(TOP_BUILD)/model/selftest.log; \
+	  grep -q '^PASS' $(TOP_BUILD)/model/selftest.log && [ $$rc -eq 0 ]
+
+# Accuracy target on the bit-exact model: 35 dB-Hz, 10 Hz PLL, 1 Hz DLL, 1 ms, 500 updates
+.PHONY: test.model_accuracy
+test.model_accuracy: $(TOP_BUILD)/model/dgn_model_test
+	@$< --accuracy > $(TOP_BUILD)/model/accuracy.log 2>&1; rc=$$?; tail -8 $(TOP_BUILD)/model/accuracy.log; \
+	  grep -q '^PASS' $(TOP_BUILD)/model/accuracy.log && [ $$rc -eq 0 ]
