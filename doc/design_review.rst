@@ -35,7 +35,7 @@ and is listed as not yet covered.
      - serious
      - Two context sets per lane and channel-tagged stages make a swap cost
        no clock. A lane whose channel waits on the interlock takes another.
-     - (see coverage status)
+     - lane_back2back, sched_full_load, top_r1 (long run, outside the default set)
    * - R2
      - A lone channel in playback has block n+1 dispatched to another lane
        before block n is written back, so it runs on stale NCO and code
@@ -44,7 +44,7 @@ and is listed as not yet covered.
      - A channel stays in flight until its write-back commits. Lanes never
        forward context, so the next block is always read from the context
        store.
-     - (see coverage status)
+     - sched_r2_one, sched_r2_two, top_r2
    * - R3
      - A 32-code search with nine or more satellites above threshold
        overflows an eight-entry candidate queue.
@@ -63,41 +63,41 @@ and is listed as not yet covered.
      - serious
      - Secondary-code sync by rotation matching, two-quadrant discriminators
        until sync.
-     - (see coverage status)
+     - lock_bitsync, lock_secsync_long, lock_secsync_short, loop_closed
    * - R6
      - A dump just before a tick gives C/N0 and lock fields that depend on
        whether the lock unit has processed the dump yet.
      - serious
      - Dumps and tick latches share one event queue in sample order, and the
        lock unit takes every event first.
-     - (see coverage status)
+     - top_r6_light, top_r6_heavy
    * - R7
      - A STOP for a channel whose stream has stopped waits for a dispatch that
        never comes and blocks the command queue.
      - serious
      - Commands apply at the channel's current block boundary, at once when it
        is not in flight.
-     - (see coverage status)
+     - sched_r7, top_r7
    * - R8
      - A core reset alone restarts the core index while the sample-domain
        index runs on, so 1PPS fires at the wrong sample.
      - serious
      - The sample-domain index restarts on either reset and the core records
        the offset at the first flagged instant.
-     - (see coverage status)
+     - fe_rf, top_core_reset, top_sample_reset (offset only, 1PPS not in this release)
    * - R9
      - A pair with 20 ms pilot integration sums several data symbols of random
        sign into each data dump.
      - serious
      - The data prompt dumps on its own count of code periods as separate
        events.
-     - (see coverage status)
+     - lane_pair, top_r9
    * - R10
      - A channel started before a tick whose marker was written latches that
        tick, so its record follows the marker.
      - minor
      - A channel latches only ticks that had not arrived when it started.
-     - (see coverage status)
+     - timebase_late_start, top_r10
    * - R11
      - Half-block mode with K of 2 or more needs 12 cell accesses per clock
        against 8.
@@ -109,7 +109,7 @@ and is listed as not yet covered.
        blocks, short of 2 ms.
      - minor
      - 163 blocks per stream, 160 usable.
-     - (see coverage status)
+     - ring_stale, top_overrun
 
 Second review cases
 ===================
@@ -142,21 +142,21 @@ Each is entered with its outcome on the design as it stands.
      - Every ring word read repeats the check. A failing word discards the
        block's results from that word on and stops the channel with an
        overrun.
-     - (see coverage status)
+     - ring_stale, lane_stale, sched_overrun
    * - S3
      - A command waiting for a channel is lost when the lane forwards the
        channel's state to its next block.
      - serious
      - No forwarding, and no dispatch of a channel while a command for it
        waits.
-     - (see coverage status)
+     - sched_commands
    * - S4
      - Secondary-code sync on a 5-chip code accepts a wrong rotation across a
        data transition.
      - serious
      - At least 32 signs over several periods with free polarity per period,
        and sync only when exactly one rotation matches.
-     - (see coverage status)
+     - lock_secsync_short
    * - S5
      - With the search blocks filling the snapshot memory, the verification
        blocks have no room and the ring overruns.
@@ -169,4 +169,4 @@ Each is entered with its outcome on the design as it stands.
      - serious
      - Channels of a disabled stream leave a tick's set beyond the stream's
        last complete block and are flagged in the marker.
-     - (see coverage status)
+     - timebase_stream
