@@ -180,8 +180,9 @@ mutants-ci:
 FLOW_PARAMS  ?=
 FLOW_VARIANT ?= $(if $(strip $(FLOW_PARAMS)),$(subst $(eval) ,_,$(strip $(FLOW_PARAMS))),default)
 
+# ABC can stall when TMPDIR is a long path, so the flow gets TMPDIR=/tmp.
 ORFS = $(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow)) \
-       $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+       TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/syn) \
            FLOW_VARIANT=$(FLOW_VARIANT) DGN_ROOT=$(CURDIR) \
            DGN_TOP_PARAMS="$(FLOW_PARAMS)" DGN_VERILOG_FILES="$(call rtl_files,rtl/dgn.f)"

@@ -62,8 +62,10 @@ done
 # tests are made once. The whole phase may take three test limits. A failure
 # or time-out here is ignored, because each test's own run repeats its build
 # under its own limit and reports the result.
+build_start=$SECONDS
 timeout -k 10 $((3 * limit)) make --no-print-directory -s -k -j "$jobs" \
   $(printf 'build.%s ' "$@") > "$logs/build-all.log" 2>&1 || true
+echo "builds took $((SECONDS - build_start)) s, log $logs/build-all.log"
 
 run_one() {
   local name=$1

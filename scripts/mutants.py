@@ -164,9 +164,11 @@ OPERATORS = [
 ]
 OPERATOR_BY_NAME = dict(OPERATORS)
 
+# Declarations, enum items, assertions and comments carry no logic to mutate
 SKIP_LINE = re.compile(r"^\s*(//|/\*|\*|`|input\b|output\b|inout\b|logic\b|wire\b|reg\b|"
                        r"localparam\b|parameter\b|typedef\b|module\b|endmodule\b|import\b|"
-                       r"package\b|function\b|task\b|assert\b|assume\b|cover\b|else\s+\$|\$)")
+                       r"package\b|function\b|task\b|assert\b|assume\b|cover\b|else\s+\$|\$|"
+                       r"[A-Z][A-Z0-9_]*\s*=[^=;]*,?\s*$)")
 
 # -----------------------------------------------------------------------------
 # Table
@@ -302,7 +304,8 @@ def command_run(args):
     for row, result in zip(rows, results):
         killed += result == "killed"
         survived += result == "survived"
-        print(f"{row['id']:6} {row['unit']:9} {row['file']}:{row['line']:<5} {row['operator']:20} "
+        where = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:6} {row['unit']:9} {where:36} {row['operator']:20} "
               f"{row['test']:30} {result.upper() if result in ('killed', 'survived') else result}")
     undecided = len(rows) - killed - survived
     print(f"mutants: {killed} killed, {survived} survived, {undecided} undecided")
