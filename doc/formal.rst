@@ -1,0 +1,181 @@
+.. ============================================================================
+.. formal.rst : formal proofs of the queues, scheduler and ring reader
+.. ============================================================================
+
+Formal proofs
+=============
+
+Design
+------
+
+SymbiYosys proves at small sizes the properties that simulation reaches
+least easily: order, exclusive ownership, nothing lost or duplicated and
+progress within a bound. Each proved unit has a checker module that is bound
+into the unit (``dgn_<unit>_check``, attached by ``dgn_<unit>_bind.sv``) and a
+proof harness (``dgn_<unit>_formal``) that drives the unit's inputs within its
+handshake rules. The checker builds its own reference from the ports and
+states each property as a clocked ``assert property`` of one expression, so
+the same text runs in the proofs and, through the bind files, in Verilator.
+
+Queues are checked with two tracked words. The proof tags any accepted word,
+and a second one behind it, and follows the distance of each from the head.
+When a tagged word reaches the head it must be the word that was written, so
+a lost, repeated or reordered word shows up as a wrong word at the head. A
+simulation tags words at random and does the same.
+
+The design files are read with ``SYNTHESIS`` defined, so the proofs see the
+plain two-flop synchronizer and the flop arrays of the RAM wrappers. The
+design's own assertions are then left to simulation.
+
+Proofs and results
+------------------
+
+The proofs run by ``make formal`` are listed in the table below, with the
+result of the last run. A bounded proof holds for the stated number of
+clocks (steps) after reset. A cover task passes when every cover statement of
+the unit is reached, which shows that the proof is not vacuous.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 26 30 22 12
+
+   * - Proof
+     - Unit and size
+     - Kind
+     - Result
+   * - fifo_depth4
+     - dgn_fifo, DEPTH 4, WIDTH 4
+     - unbounded (pdr)
+     - pass
+   * - fifo_depth5
+     - dgn_fifo, DEPTH 5, WIDTH 4
+     - unbounded (pdr)
+     - pass
+   * - fifo_depth3_out_reg
+     - dgn_fifo, DEPTH 3, OUT_REG 1
+     - unbounded (pdr)
+     - pass
+   * - async_fifo_resets_free
+     - dgn_async_fifo, DEPTH 4, resets and clear at any time
+     - unbounded (pdr)
+     - fail, known issue
+   * - async_fifo_resets_once
+     - dgn_async_fifo, DEPTH 4, power-up reset only
+     - bounded, 30 steps
+     - pass
+   * - async_fifo_resets_spaced
+     - dgn_async_fifo, DEPTH 4, each reset after the previous handshake
+     - bounded, 30 steps
+     - pass
+   * - cmdq_queue
+     - dgn_host_cmdq, eight entries
+     - unbounded (k-induction, depth 6)
+     - pass
+   * - sched_bounded
+     - dgn_sched, CHANNELS 8, STREAMS 1
+     - bounded, 30 steps
+     - pass
+   * - ring_reader_words
+     - dgn_ring_reader, STREAMS 1, SAMPLE_BITS 2
+     - bounded, 11 steps
+     - pass
+
+Each unit also has a cover task (fifo_cover, async_fifo_cover, cmdq_cover,
+sched_cover, ring_reader_cover). The two clocks of the asynchronous FIFO are
+free inputs (``multiclock on``), so every order of write and read edges is
+covered, including edges in the same step.
+
+Properties
+----------
+
+The properties of each checker are listed in the table below.
+
+.. list-table:: Checked properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Checker
+     - Properties
+   * - dgn_fifo_check
+     - o_count equals accepted writes less reads. o_wr_ready is high exactly
+       while the FIFO holds fewer than its capacity (DEPTH, plus one with
+       OUT_REG). o_rd_valid is high exactly while a word is held (with
+       OUT_REG, a held word is valid by the next clock). Both tracked words
+       reach the head intact. The head is stable while it waits.
+   * - dgn_async_fifo_check
+     - Each Gray pointer changes in at most one bit per clock, and a
+       multi-bit jump to zero happens only while the other side's
+       synchronizer is held by a registered handshake flag. Within an epoch
+       (from a side leaving a hold in which it zeroed its pointer) the k-th
+       word read is the k-th word written, no read passes the writes, no
+       write overflows, the write side sees an empty FIFO after a clear, and
+       the read word is stable while it waits.
+   * - dgn_host_cmdq_check
+     - o_count equals commands pushed less commands taken, a push finds
+       room, the head appears within three clocks of a command being stored,
+       both tracked commands reach the head intact and the head is stable.
+   * - dgn_sched_check
+     - A channel is offered to or held by at most one lane, from dispatch
+       until its write-back is accepted. Blocks of one channel and session
+       are dispatched with numbers increasing by exactly one. No channel is
+       chosen for dispatch while a loop result of its session is owed, or
+       while a command for it has waited at the queue head for a clock. A
+       dispatch offer is stable until accepted.
+   * - dgn_ring_reader_check
+     - Every word belongs to an accepted request, the last flag marks the
+       sixteenth word, a word of a block older than the ring when requested
+       is stale, and a word of a block still in the ring when delivered is
+       not. The harness also checks that each word comes from the slot of
+       its block and in word order.
+
+Environment
+-----------
+
+The harnesses constrain only what the neighbouring units guarantee. The
+scheduler harness models the lanes as two-entry queues that write back their
+blocks in order with the dispatched channel and session, the loop processor
+as returning one result per reported pilot dump after the write-back (a
+result of another session is always an old one), and the command queue head
+as stable until taken. W rises by at most one block a clock. To keep the
+solver on control, the shadow words (other than START_BLOCK), the written
+back context and the loop rates are held at one legal value. The command
+queue harness pushes only with room, as the register file does. The ring
+reader harness leaves the read slot free, which includes the one slot in six
+clocks that dgn_ring gives each port, and returns each word one clock after
+its read.
+
+Limits
+------
+
+The bounded scheduler proof reaches the first dispatch and write-back of a
+channel (step 24) but not the channel's second block, so the block order
+check is exercised there only in simulation. The ring reader proof is
+bounded at 11 steps, which covers the first words of a block and not a whole
+block. The command queue proof shows that o_count is exact and that a push always
+finds room when the register file pushes only below eight entries. The
+SLVERR decision itself sits in the register file, which is not part of the
+proof. The slot schedule of dgn_ring is not proved. The synchronizer model is
+the plain two-flop chain, so metastability
+is covered only by the single-bit and held-jump checks. The word checks of
+the asynchronous FIFO are dropped (``DGN_ASYNC_FIFO_FREE_RESETS``) when resets
+are free, because a reset that starts inside the previous handshake can end
+the epochs of the two sides in different numbers.
+
+Known issue
+-----------
+
+async_fifo_resets_free fails. A reset or clear that starts while the far
+side's acknowledge of the previous handshake is still seen high is
+acknowledged by that stale flag at once. The side then zeroes its pointer
+while the other side's synchronizer samples it, and the other side may never
+hold, so a word written before a clear can be read after it and the read
+pointer can pass the write pointer.
+
+Running
+-------
+
+``make formal`` runs every proof and prints one line per proof with its
+result, kind, depth and run time. It fails if any proof fails, is undecided,
+ends in an error or times out. Each proof has its own time limit in its
+``.sby`` file. The last full run took 4 minutes 12 seconds with two proofs
+in parallel (``FORMAL_JOBS=2``, the default is four).
