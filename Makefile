@@ -96,6 +96,7 @@ verilator_test = $(call verilator_build,$(1),$(2),$(3),$(5))$(newline)$(call ver
 # can point a test at a mutated copy.
 TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
+include dv/formal/formal.mk dv/coverage/coverage.mk
 DUPLICATES = $(strip $(foreach t,$(sort $(TESTS)),$(if $(filter-out 1,$(words $(filter $(t),$(TESTS)))),$(t))))
 
 # -----------------------------------------------------------------------------
@@ -111,6 +112,8 @@ help:
 	@echo "make synth      ASAP7 synthesis (OpenROAD flow)"
 	@echo "make pnr        ASAP7 place and route (OpenROAD flow)"
 	@echo "make mutants    every row of the mutant table (mutants-ci: CI units)"
+	@echo "make formal     SymbiYosys proofs of the queues, scheduler and ring reader"
+	@echo "make coverage   line and branch coverage of every test"
 	@echo "make format     verible-verilog-format on rtl/"
 	@echo "make clean      remove $(BUILD)/"
 
