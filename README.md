@@ -1,0 +1,178 @@
+# Didsbury-GNSS
+
+Didsbury-GNSS is a multi-constellation, dual-frequency GNSS tracking
+subsystem written in SystemVerilog. It takes up to four complex sample
+streams, from an RF port in the sample clock domain or from a playback port,
+and tracks up to 128 channels with six complex correlators each. The carrier
+and code loops close in hardware. Measurement, marker, symbol and error
+records go to host memory through an AXI4 master, and an AXI4-Lite slave
+holds the registers. The core clock is 327.36 MHz and the sample clock
+81.84 MHz. The reference flow is ASAP7.
+
+The block is specified in `doc/interface.rst`. The C register header is
+`include/dgn_regs.h`, written by hand from the register package and checked
+against it by `make lint`.
+
+## Block diagram
+
+```
+        sample clock | core clock
+                     |
+ RF port --> regs ---+--> CDC FIFOs --+
+                     |                +--> stream datapath x4 --> sample ring
+ playback port ------+----------------+    mixer, decimator,      163 blocks
+                     |                     requantizer            per stream
+                     |                                               |
+                     |      scheduler and context store              |
+                     |         | dispatch       ^ write-back         v
+                     |         v                |             correlator lanes x4
+                     |      correlator lanes x4 +--- code memory  codegen, NCOs,
+                     |         | dumps, tick latches              six taps
+                     |         v
+                     |      event queue --> lock unit --> loop processor
+                     |                        |    |          | results to
+                     |                        |    v          v the scheduler
+                     |                 symbols|  time base
+                     |                        v    v measurements, markers
+ AXI4-Lite slave ----+-------------------> host interface ---> AXI4 master
+ o_irq <-------------+                     registers,          record rings
+                                           command queue
+```
+
+## Features
+
+The features below are built and exercised by the tests in `make test`.
+
+| Unit | Features |
+|---|---|
+| Front end | RF input with one CDC FIFO per stream, playback port with backpressure, 48-bit input index, reset offset recording, per-stream NCO mixer, decimation by 1, 2, 4 or 8, requantizer |
+| Sample ring | 163 blocks of 1,024 samples per stream (160 usable), six-slot bank schedule, lane prefetch, overrun check at dispatch and at every read |
+| Code generator | Gold codes from two LFSRs of up to 14 stages, memory codes, secondary codes up to 1,024 chips, sine and cosine BOC, noise tap sequence, data/pilot pairs |
+| Correlator lanes | Four lanes at four samples per clock, 32-bit carrier and code NCOs, 3-bit phase table, six complex taps with two spacings, dumps on any sample, pair-mode data dumps, tick latches, two context sets |
+| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), loop-result interlock, release point, utilization counters |
+| Lock unit | Phase-lock indicator, frequency lock, cycle slips, M2M4 C/N0, bit sync, secondary-code sync, symbol records |
+| Loop processor | Costas and atan2 PLL, FLL cross-product, normalized early-minus-late DLL, bump-jump, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages |
+| Time base | Receiver ticks, measurement records, epoch markers with missing and excluded masks |
+| Host interface | AXI4-Lite registers, eight-entry command queue, AXI4 record writer with three rings, producer-index write-back, interrupts |
+
+The acquisition path (acquisition input, FFT engine, detector), pulse
+blanking, the bit histograms and 1PPS are not built. They are listed under
+known issues.
+
+## Repository
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, one folder per unit, with the file lists `rtl/dgn.f` and `rtl/<unit>/<unit>.f` |
+| `dv/unit/` | Unit testbenches |
+| `dv/top/`, `dv/model/` | Top-level Verilator harness and tests, transaction-level and double-precision models |
+| `dv/formal/`, `dv/coverage/`, `dv/mutants/` | SymbiYosys proofs, coverage and the mutant table |
+| `doc/` | Specification and design review record |
+| `syn/` | OpenROAD flow settings and constraints for ASAP7 |
+| `include/` | C register header |
+| `scripts/` | File-list, elaboration and mutation scripts |
+
+## Running
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on the default build and on both
+ends of every parameter. `make test` runs every unit and top-level test and
+ends with a line `N passed, N failed`. Tests named in `dv/known_issues.txt`
+are reported but do not fail the target. `make elab` reads the whole design in
+Yosys and fails on any latch, combinational loop, undriven or multiply driven
+net. `make mutants`, `make formal`, `make coverage`, `make synth` and
+`make pnr` are run by hand.
+
+## Measured results
+
+The figures below were measured by the make target named in each row. The
+requirement's targets are given beside them unchanged.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Capacity | 64 channels at 40.92 Msps for 20 ms, no overrun, utilization under 60% | no overrun, utilization 50.2% | `make test.top_capacity` (long run, not in `make test`) |
+| Full load (review finding R1) | 16 channel-samples per clock for 20 ms, no overrun | no overrun, utilization 99.9% | `make test.top_r1` (long run, not in `make test`) |
+| Lane issue rate | one beat per clock across block swaps | 12,288 beats in 12,288 clocks, 48 blocks of six channels | `make test T=lane_back2back` |
+| Scheduler at full load | no idle lane clock | 100% busy lane clocks over 6,547,200 clocks, 64 channels | `make test T=sched_full_load` |
+| PLL jitter, 35 dB-Hz, 10 Hz PLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | 122% of the expression (bit-exact model, four runs) | `make test T=model_accuracy` |
+| DLL jitter, 35 dB-Hz, 1 Hz DLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | 38% of the expression (bit-exact model), target missed | `make test T=model_accuracy` |
+| Loop processor rate | one dump every 128 clocks | 73.9 clocks per dump | `make test T=loop_throughput` |
+| C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
+| Acquisition | 3.6 cells per clock | not measured, acquisition not built | none |
+| Core clock | 327.36 MHz on ASAP7 | not measured by a make target | none |
+
+The accuracy rows are measured on the bit-exact model of the specification,
+which matches the RTL bit for bit in every top-level test. The RTL itself
+has not been run for 500 updates at 35 dB-Hz.
+
+## Known issues
+
+Each line gives an issue and its reason. Tests that are expected to fail are
+also named in `dv/known_issues.txt`.
+
+- Acquisition input, FFT engine and detector are not built, so the
+  acquisition target is not measured and FFT_MAX only appears in PARAMS. Their
+  rules for handover frequency and verification blocks are fixed in the
+  specification.
+- Pulse blanking, the bit histograms and 1PPS are not built. o_pps is held
+  low. The index offset that 1PPS needs is recorded.
+- DLL jitter misses its target: 38% of the thermal-noise expression against
+  a required 75% to 125% (`model_accuracy` fails and is listed). The
+  normalized early-minus-late discriminator loses gain at 35 dB-Hz, and 500
+  updates span only two time constants of a 1 Hz loop. PLL jitter meets the
+  target.
+- Timing at 327.36 MHz is not shown. One pre-placement run on the reduced build
+  (CHANNELS 8, STREAMS 1, `make synth`, 735,326 cells) was timed by hand at
+  the slow corner and failed by 1,384 ps. The worst path was a linear scan in
+  the lock unit's bit-sync histogram, since replaced by a tree. Most other
+  failing paths came from a missing delay target in the constraints, since
+  corrected. The design has not been synthesized again. Synthesized alone at
+  full size, one lane met the clock with 715 ps to spare and the loop
+  processor with 532 ps. The scheduler's path from the command input to the
+  control broadcast failed by 177 ps under 40% port budgets.
+- `make pnr` has not been run. The four lanes alone are about 380,000 cells,
+  far above the size at which the flow runs whole.
+- Mutation testing: 20 of the 30 drawn mutants are killed, 8 survive and 2
+  did not build (the two rows leave the table and are to be redrawn). The
+  survivors have no new test or equivalence proof yet.
+- `make test` takes far longer than the ten-minute aim, because every unit
+  and top-level testbench is a separate Verilator build. CI_TIME
+- `make formal` fails on purpose: the proof async_fifo_resets_free finds a
+  real fault in `dgn_async_fifo`. A write-side clear that meets a stale
+  acknowledge of the previous handshake lets the read side take a word
+  written before the clear, after which the read pointer runs ahead of the
+  write pointer. Whether the front end's reset sequence can reach that window
+  has not been checked. The fix is a full four-phase clear handshake. The other
+  proofs pass (`doc/formal.rst`). The scheduler and ring reader proofs are
+  bounded and do not reach a channel's second block.
+- Coverage, formal proofs and mutants are not yet part of `.ci/run`, and the
+  formal checkers are not yet bound into the unit simulations.
+- `make coverage` was run once while the RTL was still changing, so its
+  data mixes versions. It reported 99.1% of lines and 98.2% of branches after
+  two exclusions (unreachable default arms), counting lines inside procedural
+  blocks only. The test plan has no cover points yet, so that part of the
+  coverage requirement is not met. The long runs are not included.
+- The loop processor has no fallback on loss of lock. Stage 3 holds until the
+  next START. An index correction carried by a dump of an old generation is
+  dropped with the dump, while the lock unit treats sync as declared.
+- Code lengths below 5 chips are refused, because a lane allows at most one
+  epoch per beat.
+- A lane can stall for code memory when both components are memory codes
+  above about 0.9 chips per sample. It stalls and never produces wrong chips.
+- A secondary-code search holds the event queue for up to about 1,070
+  clocks, which delays the events of other channels.
+- If a channel stops while its tick latch is in flight and the tick's marker
+  is already written, the latch is dropped.
+- The unit-level reference models of the lane, loop processor, lock unit and
+  host were written by the unit's designer. The top-level model is
+  independent of the RTL.
+- The clock domain crossings are checked only in simulation, with a
+  synchronizer delay model. No CDC tool was run.
+- `dgn_lane.sv` (710 lines without blanks and comments) and
+  `dgn_host_regs.sv` (664) are past the house limit of about 600 lines of
+  logic per file and are still to be split.
