@@ -141,7 +141,9 @@ also named in `dv/known_issues.txt`.
   did not build (the two rows leave the table and are to be redrawn). The
   survivors have no new test or equivalence proof yet.
 - `make test` takes far longer than the ten-minute aim, because every unit
-  and top-level testbench is a separate Verilator build. CI_TIME
+  and top-level testbench is a separate Verilator build. A run of `.ci/run` on an
+  8-core machine took 31 minutes 46 seconds, 29 minutes of them in
+  `make test`.
 - `make formal` fails on purpose: the proof async_fifo_resets_free finds a
   real fault in `dgn_async_fifo`. A write-side clear that meets a stale
   acknowledge of the previous handshake lets the read side take a word
