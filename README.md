@@ -137,9 +137,12 @@ also named in `dv/known_issues.txt`.
   control broadcast failed by 177 ps under 40% port budgets.
 - `make pnr` has not been run. The four lanes alone are about 380,000 cells,
   far above the size at which the flow runs whole.
-- Mutation testing: 20 of the 30 drawn mutants are killed, 8 survive and 2
-  did not build (the two rows leave the table and are to be redrawn). The
-  survivors have no new test or equivalence proof yet.
+- Mutation testing (`make mutants`, deliberate faults in copies of the RTL):
+  22 of the 30 rows are killed and 8 survive. Two earlier rows did not build
+  and were replaced by new draws. The survivors (m001, m004, m008, m010, m015,
+  m020, m023, m024) also survived a second existing test each and have no new
+  test or equivalence proof yet. Only the units whose rows are all killed
+  (code generator, lanes, lock unit, time base) run their rows in CI.
 - `make test` takes far longer than the ten-minute aim, because every unit
   and top-level testbench is a separate Verilator build. A run of `.ci/run` on an
   8-core machine took 31 minutes 46 seconds, 29 minutes of them in
