@@ -122,18 +122,18 @@ also named in `dv/known_issues.txt`.
 - Pulse blanking, the bit histograms and 1PPS are not built. o_pps is held
   low. The index offset that 1PPS needs is recorded.
 - DLL jitter misses its target: 38% of the thermal-noise expression against
-  a required 75% to 125% (`model_accuracy` fails and is listed). The
-  normalized early-minus-late discriminator loses gain at 35 dB-Hz, and 500
-  updates span only two time constants of a 1 Hz loop. PLL jitter meets the
-  target.
+  a required 75% to 125% (`model_accuracy` fails and is listed). The likely
+  causes, not yet confirmed, are gain loss of the normalized early-minus-late
+  discriminator at 35 dB-Hz and 500 updates spanning only two time constants
+  of a 1 Hz loop. PLL jitter meets the target.
 - Timing at 327.36 MHz is not shown. One pre-placement run on the reduced build
   (CHANNELS 8, STREAMS 1, `make synth`, 735,326 cells) was timed by hand at
   the slow corner and failed by 1,384 ps. The worst path was a linear scan in
   the lock unit's bit-sync histogram, since replaced by a tree. Most other
   failing paths came from a missing delay target in the constraints, since
-  corrected. The design has not been synthesized again. Synthesized alone at
-  full size, one lane met the clock with 715 ps to spare and the loop
-  processor with 532 ps. The scheduler's path from the command input to the
+  corrected. The design has not been synthesized again. In runs by hand
+  outside the make targets, one lane synthesized alone at full size met the
+  clock with 715 ps to spare and the loop processor with 532 ps. The scheduler's path from the command input to the
   control broadcast failed by 177 ps under 40% port budgets.
 - `make pnr` has not been run. The four lanes alone are about 380,000 cells,
   far above the size at which the flow runs whole.
@@ -155,8 +155,9 @@ also named in `dv/known_issues.txt`.
   has not been checked. The fix is a full four-phase clear handshake. The other
   proofs pass (`doc/formal.rst`). The scheduler and ring reader proofs are
   bounded and do not reach a channel's second block.
-- Coverage, formal proofs and mutants are not yet part of `.ci/run`, and the
-  formal checkers are not yet bound into the unit simulations.
+- Coverage and formal proofs are not yet part of `.ci/run`, mutants run there
+  only for the four units named above, and the formal checkers are not yet
+  bound into the unit simulations.
 - `make coverage` was run once while the RTL was still changing, so its
   data mixes versions. It reported 99.1% of lines and 98.2% of branches after
   two exclusions (unreachable default arms), counting lines inside procedural
@@ -174,8 +175,8 @@ also named in `dv/known_issues.txt`.
 - If a channel stops while its tick latch is in flight and the tick's marker
   is already written, the latch is dropped.
 - The unit-level reference models of the lane, loop processor, lock unit and
-  host were written by the unit's designer. The top-level model is
-  independent of the RTL.
+  host share their RTL's reading of the specification where it was open. Only
+  the top-level model is independent of the RTL.
 - The clock domain crossings are checked only in simulation, with a
   synchronizer delay model. No CDC tool was run.
 - `dgn_lane.sv` (710 lines without blanks and comments) and
