@@ -85,8 +85,9 @@ ends of every parameter. `make test` runs every unit and top-level test and
 ends with a line `N passed, N failed`. Tests named in `dv/known_issues.txt`
 are reported but do not fail the target. `make elab` reads the whole design in
 Yosys and fails on any latch, combinational loop, undriven or multiply driven
-net. `make mutants`, `make formal`, `make coverage`, `make synth` and
-`make pnr` are run by hand.
+net. `.ci/run` also runs `make mutants-ci`, the mutant rows of the units
+listed in `dv/mutants/ci_units.txt`. `make mutants`, `make formal`,
+`make coverage`, `make synth` and `make pnr` are run by hand.
 
 ## Measured results
 
