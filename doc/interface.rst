@@ -1045,12 +1045,12 @@ Read-write registers reset to zero unless stated.
    * - 0x00000
      - ID
      - RO
-     - 0x44474E31
+     - Block identifier, 0x44474E31
    * - 0x00004
      - PARAMS
      - RO
-     - [7:0] CHANNELS (0 means 256 is never used), [10:8] STREAMS,
-       [14:12] SAMPLE_BITS, [19:16] log2 FFT_MAX
+     - [7:0] CHANNELS, [10:8] STREAMS, [14:12] SAMPLE_BITS,
+       [19:16] FFT_LOG2
    * - 0x00008
      - CTRL
      - RW
@@ -1098,6 +1098,10 @@ Read-write registers reset to zero unless stated.
      - ACTIVE0 to 3
      - RO
      - Active channels
+   * - 0x0007C
+     - VERSION
+     - RO
+     - [15:0] MINOR, [31:16] MAJOR
    * - 0x00100 + 0x20 s
      - S_CTRL
      - RW
@@ -1268,6 +1272,56 @@ Read-write registers reset to zero unless stated.
      - CODEMEM
      - RW
      - Code memory window
+
+Identification
+--------------
+
+The ID, PARAMS and VERSION registers tell firmware which block it drives,
+which version of this specification the block implements and how it was
+built. They hold constants, which read the same from the first clock after
+reset onwards. Writes to them are ignored and answered with OKAY, as for every
+read-only register. ID stays 0x44474E31, the ASCII characters "DGN1" with "D"
+in bits 31:24, in every version and build, so firmware can probe for the block
+with one read at offset 0x00000. The version is 1.0.
+
+The fields are listed in the table below. Bits not listed read as zero.
+
+.. list-table:: Identification fields
+   :header-rows: 1
+   :widths: 14 10 16 60
+
+   * - Register
+     - Bits
+     - Field
+     - Value
+   * - ID
+     - 31:0
+     - ID
+     - 0x44474E31
+   * - PARAMS
+     - 7:0
+     - CHANNELS
+     - CHANNELS of the build, 8 to 128
+   * - PARAMS
+     - 10:8
+     - STREAMS
+     - STREAMS of the build, 1 to 4
+   * - PARAMS
+     - 14:12
+     - SAMPLE_BITS
+     - SAMPLE_BITS of the build, 2 to 4
+   * - PARAMS
+     - 19:16
+     - FFT_LOG2
+     - log2 of FFT_MAX of the build, 10 to 13
+   * - VERSION
+     - 15:0
+     - MINOR
+     - 0
+   * - VERSION
+     - 31:16
+     - MAJOR
+     - 1
 
 Register rules
 --------------

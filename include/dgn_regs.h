@@ -34,6 +34,7 @@
 #define DGN_REG_IRQ_ENABLE         0x00044u
 #define DGN_REG_OVERRUN0           0x00050u
 #define DGN_REG_ACTIVE0            0x00060u
+#define DGN_REG_VERSION            0x0007Cu
 
 #define DGN_OVERRUN(word)          (DGN_REG_OVERRUN0 + 4u * (word))
 #define DGN_ACTIVE(word)           (DGN_REG_ACTIVE0 + 4u * (word))
@@ -58,7 +59,7 @@
 #define DGN_STATUS_OFFSET_VAL_SHIFT  8
 #define DGN_STATUS_OFFSET_VAL_MASK   (1u << DGN_STATUS_OFFSET_VAL_SHIFT)
 
-/* PARAMS, not covered by the package comparison */
+/* PARAMS */
 #define DGN_PARAMS_CHANNELS_SHIFT    0
 #define DGN_PARAMS_CHANNELS_MASK     (0xFFu << DGN_PARAMS_CHANNELS_SHIFT)
 #define DGN_PARAMS_STREAMS_SHIFT     8
@@ -67,6 +68,16 @@
 #define DGN_PARAMS_SAMPLE_BITS_MASK  (0x7u << DGN_PARAMS_SAMPLE_BITS_SHIFT)
 #define DGN_PARAMS_FFT_LOG2_SHIFT    16
 #define DGN_PARAMS_FFT_LOG2_MASK     (0xFu << DGN_PARAMS_FFT_LOG2_SHIFT)
+
+/* VERSION */
+#define DGN_VERSION_MINOR_SHIFT      0
+#define DGN_VERSION_MINOR_MASK       (0xFFFFu << DGN_VERSION_MINOR_SHIFT)
+#define DGN_VERSION_MAJOR_SHIFT      16
+#define DGN_VERSION_MAJOR_MASK       (0xFFFFu << DGN_VERSION_MAJOR_SHIFT)
+#define DGN_VERSION_MAJOR_VALUE      1u
+#define DGN_VERSION_MINOR_VALUE      0u
+#define DGN_VERSION_VALUE            ((DGN_VERSION_MAJOR_VALUE << DGN_VERSION_MAJOR_SHIFT) | \
+                                      (DGN_VERSION_MINOR_VALUE << DGN_VERSION_MINOR_SHIFT))
 
 /* UTIL_CTRL, not covered by the package comparison */
 #define DGN_UTIL_CTRL_CLEAR_MASK     0x1u
