@@ -26,8 +26,23 @@ package dgn_reg_pkg;
   localparam logic [19:0] REG_IRQ_ENABLE    = 20'h0_0044;
   localparam logic [19:0] REG_OVERRUN0      = 20'h0_0050;  // four words
   localparam logic [19:0] REG_ACTIVE0       = 20'h0_0060;  // four words
+  localparam logic [19:0] REG_VERSION       = 20'h0_007C;
 
-  localparam logic [31:0] ID_VALUE          = 32'h4447_4E31;
+  // Identification
+  localparam logic [31:0] ID_VALUE            = 32'h4447_4E31;  // "DGN1"
+  localparam logic [15:0] VERSION_MAJOR_VALUE = 16'd1;
+  localparam logic [15:0] VERSION_MINOR_VALUE = 16'd0;
+  localparam logic [31:0] VERSION_VALUE       = 32'h0001_0000;
+
+  // PARAMS fields
+  localparam int PARAMS_CHANNELS    = 0;   // eight bits
+  localparam int PARAMS_STREAMS     = 8;   // three bits
+  localparam int PARAMS_SAMPLE_BITS = 12;  // three bits
+  localparam int PARAMS_FFT_LOG2    = 16;  // four bits
+
+  // VERSION fields
+  localparam int VERSION_MINOR      = 0;   // sixteen bits
+  localparam int VERSION_MAJOR      = 16;  // sixteen bits
 
   // CTRL fields
   localparam int CTRL_SOURCE        = 0;   // 0 RF port, 1 playback port

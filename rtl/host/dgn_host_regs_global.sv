@@ -58,9 +58,10 @@ module dgn_host_regs_global
   localparam logic [2:0] STREAMS_FLD = 3'(STREAMS);
   localparam logic [2:0] SBITS_FLD = 3'(SAMPLE_BITS);
   localparam logic [3:0] FFT_FLD = 4'(FFT_LOG2);
-  localparam logic [31:0] PARAMS_VALUE = {
-    12'd0, FFT_FLD, 1'b0, SBITS_FLD, 1'b0, STREAMS_FLD, CHANNELS_FLD
-  };
+  localparam logic [31:0] PARAMS_VALUE = (32'(CHANNELS_FLD) << PARAMS_CHANNELS)
+                                       | (32'(STREAMS_FLD) << PARAMS_STREAMS)
+                                       | (32'(SBITS_FLD) << PARAMS_SAMPLE_BITS)
+                                       | (32'(FFT_FLD) << PARAMS_FFT_LOG2);
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -82,7 +83,7 @@ module dgn_host_regs_global
   always_comb begin
     case (word)
       5'd0, 5'd1, 5'd2, 5'd3, 5'd4, 5'd5, 5'd6, 5'd7, 5'd8, 5'd9, 5'd10, 5'd11, 5'd12,
-      5'd16, 5'd17, 5'd20, 5'd21, 5'd22, 5'd23, 5'd24, 5'd25, 5'd26, 5'd27:
+      5'd16, 5'd17, 5'd20, 5'd21, 5'd22, 5'd23, 5'd24, 5'd25, 5'd26, 5'd27, 5'd31:
       o_hit = in_global;
       default: o_hit = 1'b0;
     endcase
@@ -253,6 +254,7 @@ module dgn_host_regs_global
       REG_IRQ_ENABLE[6:2]:        o_rdata = 32'(i_irq_enable);
       5'd20, 5'd21, 5'd22, 5'd23: o_rdata = overrun_wide[32*word[1:0]+:32];
       5'd24, 5'd25, 5'd26, 5'd27: o_rdata = active_wide[32*word[1:0]+:32];
+      REG_VERSION[6:2]:           o_rdata = VERSION_VALUE;
       default:                    o_rdata = '0;
     endcase
   end
