@@ -978,6 +978,7 @@ module tb_host;
     regs.delete();
     add_reg(REG_ID, K_RO, ID_VALUE, 0, "ID");
     add_reg(REG_PARAMS, K_RO, params, 0, "PARAMS");
+    add_reg(REG_VERSION, K_RO, VERSION_VALUE, 0, "VERSION");
     add_reg(REG_CTRL, K_RW, 32'h2, 32'h3, "CTRL");
     add_reg(REG_STATUS, K_W1C, status_reset(), 32'h0, "STATUS");
     add_reg(REG_INDEX_LO, K_RO, index[31:0], 0, "INDEX_LO");
@@ -1190,6 +1191,91 @@ module tb_host;
     // Read-only and write-only registers answer OKAY
     wr(REG_ID, 32'h0);
     rd_check(REG_ID, ID_VALUE, "ID after write");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Identification registers
+  // ---------------------------------------------------------------------------
+  // Expected words are written out from the specification's identification
+  // table, not taken from the register package.
+  task automatic read_at_release(input logic [19:0] addr, output logic [31:0] data,
+                                 output logic [1:0] resp);
+    @(negedge clk);
+    rst_n = 1'b0;
+    clocks(3);
+    axil_araddr  = addr;
+    axil_arvalid = 1'b1;
+    rst_n        = 1'b1;
+    #1;
+    while (!axil_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    axil_arvalid = 1'b0;
+    axil_rready  = 1'b1;
+    #1;
+    while (!axil_rvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    data = axil_rdata;
+    resp = axil_rresp;
+    @(negedge clk);
+    axil_rready = 1'b0;
+  endtask
+
+  task automatic test_ident();
+    logic [19:0] addr      [3];
+    logic [31:0] expected  [3];
+    string       name      [3];
+    logic [19:0] holes     [$];
+    logic [31:0] data;
+    logic [1:0]  resp;
+    logic [31:0] ctrl_before;
+    logic [31:0] irq_enable_before;
+
+    addr     = '{20'h00000, 20'h00004, 20'h0007C};
+    name     = '{"ID", "PARAMS", "VERSION"};
+    expected = '{
+      32'h4447_4E31,
+      32'(CHANNELS) | (32'(STREAMS) << 8) | (32'(SAMPLE_BITS) << 12) | (32'($clog2(FFT_MAX)) << 16),
+      32'h0001_0000
+    };
+    $display("ident: ID %h PARAMS %h VERSION %h expected", expected[0], expected[1], expected[2]);
+
+    // First clock after reset
+    foreach (addr[i]) begin
+      read_at_release(addr[i], data, resp);
+      check32($sformatf("%s in the first clock after reset", name[i]), data, expected[i]);
+      check32($sformatf("%s response in the first clock after reset", name[i]), 32'(resp), 0);
+    end
+
+    // Writes are ignored with OKAY and touch no neighbour
+    wr(REG_CTRL, 32'h1);
+    wr(REG_IRQ_ENABLE, 32'h2A5A);
+    rd(REG_CTRL, ctrl_before);
+    rd(REG_IRQ_ENABLE, irq_enable_before);
+    foreach (addr[i]) begin
+      rd_check(addr[i], expected[i], name[i]);
+      wr(addr[i], ~expected[i]);
+      rd_check(addr[i], expected[i], $sformatf("%s after writing its complement", name[i]));
+      wr(addr[i], 32'hFFFF_FFFF, 2'b00, 4'(1 << i));
+      wr(addr[i], 32'h0000_0000, 2'b00, 4'hF);
+      rd_check(addr[i], expected[i], $sformatf("%s after strobed writes", name[i]));
+    end
+    rd_check(REG_CTRL, ctrl_before, "CTRL after writes to the identification registers");
+    rd_check(REG_IRQ_ENABLE, irq_enable_before,
+             "IRQ_ENABLE after writes to the identification registers");
+
+    // Word 31 answers in the global page only
+    holes = '{20'h00070, 20'h00074, 20'h00078, 20'h0017C, 20'h0027C, 20'h00F7C};
+    foreach (holes[i]) begin
+      rd(holes[i], data, 2'b11);
+      check32($sformatf("DECERR read data at %h", holes[i]), data, 0);
+      wr(holes[i], 32'hFFFF_FFFF, 2'b11);
+    end
+    foreach (addr[i]) rd_check(addr[i], expected[i], $sformatf("%s at the end", name[i]));
   endtask
 
   // AW/W ordering, response stalls and write-before-read
@@ -3106,6 +3192,7 @@ module tb_host;
       "dma_drain":       test_dma_drain();
       "dma_drain_halt":  test_dma_drain_halt();
       "dma_drain_restart": test_dma_drain_restart();
+      "ident":           test_ident();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
     clocks(10);

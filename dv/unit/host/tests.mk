@@ -25,6 +25,11 @@ $(foreach t,$(HOST_TESTS),$(eval $(call verilator_run,host_small_$(t),host_small
 $(eval $(call verilator_build,host_large,tb_host,$(HOST_SOURCES),$(HOST_FLAGS) -GCHANNELS=128 -GSTREAMS=4))
 $(foreach t,registers decode control dma_stream irq_clear_race,$(eval $(call verilator_run,host_large_$(t),host_large,403,+TEST=$(t))))
 
+# Identification registers at the three builds
+$(eval $(call verilator_run,host_ident,host,401,+TEST=ident))
+$(eval $(call verilator_run,host_small_ident,host_small,402,+TEST=ident))
+$(eval $(call verilator_run,host_large_ident,host_large,403,+TEST=ident))
+
 # Record writer alone, with a producer on the acquisition ring
 HOST_DMA_SOURCES := rtl/common/common.f rtl/host/host.f dv/common/dgn_tb_watchdog.sv \
                     dv/unit/host/tb_axi_mem.sv dv/unit/host/tb_host_dma.sv
