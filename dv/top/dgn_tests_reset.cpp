@@ -286,6 +286,7 @@ std::vector<RegSpec> reset_map(const Params& p) {
   v(kRegParams, "PARAMS", (uint32_t(p.channels) & 0xff) | (uint32_t(p.streams) << 8) |
                               (uint32_t(p.sample_bits) << 12) |
                               (uint32_t(std::lround(std::log2(p.fft_max))) << 16));
+  v(0x0007C, "VERSION", 0x00010000);
   v(kRegCtrl, "CTRL", 0x2);
   t(kRegStatus, "STATUS");
   t(kRegIndexLo, "INDEX_LO");

@@ -35,6 +35,7 @@ TOP_CXX_SRC  := $(TOP_ROOT)/dv/top/dgn_tests.cpp \
                 $(TOP_ROOT)/dv/model/dgn_signal.cpp \
                 $(TOP_ROOT)/dv/model/dgn_acq_model.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_review.cpp
+TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_ident.cpp
 TOP_CXX_HDR  := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h)
 # Cross-unit and bus assertions and the command queue checker, bound into
 # every top-level build
@@ -224,3 +225,11 @@ ACC_SWEEP := "4.092 Msps" 4.092e6 0 512 1000 12 "4.092 Msps" 4.092e6 500 512 100
 accuracy-sweep: $(TOP_BUILD)/model/dgn_model_test
 	@$< --sweep $(ACC_SWEEP) $(ACC_PROCS) > $(TOP_BUILD)/model/sweep.log 2>&1; rc=$$?; \
 	  cat $(TOP_BUILD)/model/sweep.log; grep -q '^PASS' $(TOP_BUILD)/model/sweep.log && [ $$rc -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Identification registers at the default build and both corners
+# -----------------------------------------------------------------------------
+$(eval $(call TOP_TEST_RULE,ident,default,ident))
+$(eval $(call TOP_TEST_RULE,ident_min,min,ident))
+$(eval $(call TOP_TEST_RULE,ident_max,max,ident))
+TESTS += top_ident top_ident_min top_ident_max
