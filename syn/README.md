@@ -150,17 +150,18 @@ Each row names the commit of the RTL on which it was measured. Between
 fe14fef and 1333d62 the RTL changed only in the clear handshake of the clock
 domain crossings, which the front end and the 1PPS block use, and in the
 scheduler's command engine, so the rows of fe14fef hold for the current
-design of that time. Every unit of the default build but those two gave
-the same cell count and slack on fe14fef as in its previous run. On 89f188e
-the scheduler was synthesized again, after the START range checks were added
-to its command engine, and on 5bb4e3f the loop processor, after the unused
+design of that time. Every unit of the default build but those two gave the
+same cell count and slack on fe14fef as in its previous run. On 89f188e the
+scheduler was synthesized again, after the START range checks were added to
+its command engine, and on 5bb4e3f the loop processor, after the unused
 addend pipeline of its multiplier was removed, and the lock unit, after its
-counter clamp and resets. Since their rows were measured, the RTL of the
-host interface (AXI4-Lite start logic, R_STATUS.IDLE and the cancelled
-acquisition record), the acquisition input (one reset) and the lock unit
-(the room of the queue of held dumps, one 4-bit compare) has changed, so
-their rows are of the earlier commits named in them and were not measured
-on the current design.
+counter clamp and resets. On 937678f the host interface was synthesized
+again, with the AXI4-Lite start logic, R_STATUS.IDLE, the cancelled
+acquisition record and the VERSION register that its earlier row lacked.
+Since their rows were measured, the RTL of the acquisition input (one reset)
+and the lock unit (the room of the queue of held dumps, one 4-bit compare)
+has changed, so their rows are of the earlier commits named in them and were
+not measured on the current design.
 
 | Unit | Cells | Slack WC (ps) | Slack BC (ps) | Commit | Make target |
 |------|------:|--------------:|--------------:|--------|-------------|
@@ -176,7 +177,7 @@ on the current design.
 | Time base | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
 | Lock unit | 68,443 | 150.1 | 387.4 | 5bb4e3f | `make synth-unit UNIT=lock` |
 | Loop processor | 83,396 | 559.0 | 585.8 | 5bb4e3f | `make synth-unit UNIT=loop` |
-| Host interface | 45,552 | 369.5 | 493.4 | f54716c | `make synth-unit UNIT=host` |
+| Host interface | 44,452 | 369.5 | 493.4 | 937678f | `make synth-unit UNIT=host` |
 | Acquisition input, before the streamed groups | 85,612 | 224.6 | 418.7 | c6a59cf | `make synth-unit UNIT=acq_in` |
 | Acquisition input | 85,544 | 215.2 | 420.1 | fe14fef | `make synth-unit UNIT=acq_in` |
 | FFT engine, both pipelines, before the three-multiply twiddle products | 703,569 | 343.5 | 481.1 | 3bc5468 | `make synth-unit UNIT=fft` |
