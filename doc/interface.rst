@@ -957,16 +957,30 @@ in the marker's missing mask, and one whose stream was disabled also in its
 excluded mask. If a fifth tick arrives while four wait, the oldest is marked
 at once with its missing channels in the missing mask.
 
+A channel has latched a tick once its lane has pushed the tick latch into the
+event queue. The lane pushes every event of a block before the block's
+write-back, and a channel stops only between blocks, so every latch of a
+block processed before the channel stopped has been pushed. Such a latch is
+written as a measurement record ahead of its tick's marker, and the channel
+is not in that marker's missing mask. This holds when the channel stops, or
+stops and is started again, while the latch is still in the event queue or
+the lock unit, and the marker then waits for the latch as it would for an
+active channel. A latch that lies past the stale word of a ring read overrun
+is discarded with the rest of the block and is never pushed, and the channel
+is in the missing mask of that tick.
+
 Markers are written in tick order. LAST_MARKED holds the input index and
 number of the last marked tick and changes when its marker is produced.
 
 TICK_PHASE and TICK_PERIOD are taken when ticks are enabled and after reset.
 A tick arrives at the first instant whose index is at or beyond T_k, which is
 the instant T_k itself whenever the phase lies ahead of the index at enable.
-A tick latch of a channel that has left the tick's set is still written and
-clears the channel's missing bit if the marker is not yet out. A tick latch
-of a tick already marked is dropped. The record path must not be held off for
-a whole tick period.
+A tick latch whose tick is not yet marked is always written, and it takes the
+channel out of the marker's missing and excluded masks. A tick latch of a
+tick already marked is dropped, with no record and no count. For a channel of
+the tick's set this happens only after a fifth arrival has marked the tick,
+and that marker names the channel in its missing mask. The record path must
+not be held off for a whole tick period.
 
 1PPS
 ----
