@@ -10,7 +10,7 @@ IVERILOG   ?= iverilog
 VVP        ?= vvp
 GATE_WORK   = $(abspath $(BUILD)/gate)
 GATE_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_TESTS := ticks lags late_start stop stream fifth random reset first_channel
+GATE_TESTS := ticks lags late_start stop stop_in_flight stream fifth random reset first_channel
 
 GATE_NETLIST.synth  = $(call syn_results,pnr_timebase)/1_2_yosys.v
 GATE_NETLIST.routed = $(call syn_results,pnr_timebase)/6_final.v

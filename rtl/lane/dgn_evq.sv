@@ -16,7 +16,10 @@ module dgn_evq
 
     output logic   o_ev_valid,
     input  logic   i_ev_ready,
-    output event_t o_ev
+    output event_t o_ev,
+
+    output logic o_tick_push,
+    output ch_t  o_tick_push_channel
 );
 
   // ---------------------------------------------------------------------------
@@ -63,6 +66,14 @@ module dgn_evq
       .o_rd_data (o_ev),
       .o_count   (fifo_count)
   );
+
+  // ---------------------------------------------------------------------------
+  // Tick pushes to the time base
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_tick_push         = push && i_ev[grant_index].kind == EV_TICK;
+    o_tick_push_channel = i_ev[grant_index].channel;
+  end
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

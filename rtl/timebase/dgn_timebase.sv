@@ -27,6 +27,9 @@ module dgn_timebase
     input logic  [STREAMS-1:0][1:0] i_stream_decim,
     input blk_t  [STREAMS-1:0]      i_wblock,
 
+    input logic i_tick_push,
+    input ch_t  i_tick_push_channel,
+
     input  logic        i_tick_valid,
     output logic        o_tick_ready,
     input  lock_event_t i_tick,
@@ -155,6 +158,37 @@ module dgn_timebase
   end
 
   // ---------------------------------------------------------------------------
+  // Latches on their way
+  // ---------------------------------------------------------------------------
+  logic                              push_r;
+  ch_t                               push_channel_r;
+  logic [CHANNELS-1:0]               owed_r;
+  logic [CHANNELS-1:0]               held_r;
+  logic [CHANNELS-1:0]               push_bit;
+  logic [CHANNELS-1:0]               landing;
+  logic [CHANNELS-1:0]               waiting;
+  logic [CHANNELS-1:0]               holding;
+  logic [CHANNELS-1:0]               freed;
+  logic [CHANNELS-1:0]               lost;
+  logic [CHANNELS-1:0]               forced_lost;
+  logic [CHANNELS-1:0]               owed_nxt;
+  logic [CHANNELS-1:0]               held_nxt;
+  logic [   SLOTS-1:0][CHANNELS-1:0] oldest;
+  logic [   SLOTS-1:0][CHANNELS-1:0] cut_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r         <= 1'b0;
+      push_channel_r <= '0;
+    end else begin
+      push_r         <= i_tick_push;
+      push_channel_r <= i_tick_push_channel;
+    end
+  end
+
+  assign push_bit = push_r ? CHANNELS'(1) << push_channel_r : '0;
+
+  // ---------------------------------------------------------------------------
   // Waiting ticks
   // ---------------------------------------------------------------------------
   slot_t [   SLOTS-1:0] slot_r;
@@ -199,6 +233,37 @@ module dgn_timebase
   end
 
   assign latch_record = take_latch && |(hit & ~forced_bits());
+  assign landing      = take_latch ? latch_bit : '0;
+
+  // oldest waiting tick of each channel
+  always_comb begin
+    logic [CHANNELS-1:0] earlier;
+
+    earlier = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      oldest[k] = slot_r[k].expected & ~earlier;
+      earlier   = earlier | slot_r[k].expected;
+    end
+    waiting = earlier;
+  end
+
+  // A channel that stops while its latch is still in the event queue or the
+  // lock unit keeps its oldest waiting tick until the latch lands. Its later
+  // ticks go to the missing mask at once. If the latch lands on another tick,
+  // the kept tick goes to the missing mask then.
+  assign holding = held_r | (leaving & owed_r & waiting);
+  assign freed   = holding & landing;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      cut_mask[k] = '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (stop_r[s] && slot_r[k].index >= bound_r[s]) begin
+          cut_mask[k] = cut_mask[k] | stream_mask[s];
+        end
+      end
+    end
+  end
 
   function automatic logic [SLOTS-1:0] forced_bits();
     logic [SLOTS-1:0] bits;
@@ -212,7 +277,6 @@ module dgn_timebase
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
       logic [CHANNELS-1:0] gone;
-      logic [CHANNELS-1:0] cut;
 
       slot_upd[k] = slot_r[k];
       gone        = '0;
@@ -224,17 +288,11 @@ module dgn_timebase
         slot_upd[k].records  = slot_upd[k].records + 1'b1;
       end
 
-      cut = '0;
-      for (int s = 0; s < STREAMS; s++) begin
-        if (stop_r[s] && slot_r[k].index >= bound_r[s]) begin
-          cut = cut | stream_mask[s];
-        end
-      end
-
       if (!slot_r[k].forced) begin
-        gone = slot_upd[k].expected & (leaving | cut);
+        gone = slot_upd[k].expected & ((leaving & ~(holding & oldest[k])) | cut_mask[k] |
+                                       (freed & oldest[k]));
         slot_upd[k].missing = slot_upd[k].missing | gone;
-        slot_upd[k].excluded = slot_upd[k].excluded | (slot_upd[k].expected & cut);
+        slot_upd[k].excluded = slot_upd[k].excluded | (slot_upd[k].expected & cut_mask[k]);
         slot_upd[k].expected = slot_upd[k].expected & ~gone;
       end
     end
@@ -262,9 +320,10 @@ module dgn_timebase
 
   // pop the marked head, force the oldest past four, append an arrival
   always_comb begin
-    slot_nxt   = slot_upd;
-    count_kept = count_r;
-    overflow   = 1'b0;
+    slot_nxt    = slot_upd;
+    count_kept  = count_r;
+    overflow    = 1'b0;
+    forced_lost = '0;
 
     if (take_marker) begin
       for (int k = 0; k < SLOTS - 1; k++) begin
@@ -280,6 +339,7 @@ module dgn_timebase
         for (int k = 0; k < SLOTS; k++) begin
           if (slot_nxt[k].valid && !slot_nxt[k].forced &&
               32'(k) + 32'(WAITING) <= 32'(count_kept)) begin
+            forced_lost          = forced_lost | slot_nxt[k].expected;
             slot_nxt[k].missing  = slot_nxt[k].missing | slot_nxt[k].expected;
             slot_nxt[k].expected = '0;
             slot_nxt[k].forced   = 1'b1;
@@ -302,6 +362,27 @@ module dgn_timebase
     end else begin
       slot_r  <= slot_nxt;
       count_r <= count_nxt;
+    end
+  end
+
+  // held channels taken out of their kept tick by a fifth arrival or a cut
+  always_comb begin
+    lost = forced_lost;
+    for (int k = 0; k < SLOTS; k++) begin
+      lost = lost | (oldest[k] & cut_mask[k]);
+    end
+  end
+
+  assign owed_nxt = (owed_r | push_bit) & ~landing;
+  assign held_nxt = holding & ~landing & ~lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+      held_r <= '0;
+    end else begin
+      owed_r <= owed_nxt;
+      held_r <= held_nxt;
     end
   end
 
@@ -452,6 +533,44 @@ module dgn_timebase
   a_period_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_tick_cfg.enable |-> i_tick_cfg.period >= 32'd524288);
+
+  a_latch_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick_valid |-> |(owed_r & latch_bit))
+  else
+    $error("dgn_timebase: tick latch of channel %0d arrived without its push", i_tick.ev.channel);
+
+  a_one_latch_on_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_r & push_bit & ~landing) == '0)
+  else
+    $error(
+        "dgn_timebase: second tick latch of channel %0d pushed before the first landed",
+        push_channel_r
+    );
+
+  a_held_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r & ~owed_r) == '0);
+
+  a_held_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r & ~waiting) == '0)
+  else $error("dgn_timebase: a stopped channel holds no waiting tick");
+
+  a_held_lands_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   latch_record && |(held_r & latch_bit) |-> |(hit & oldest_bits(
+      latch_bit
+  )))
+  else
+    $error(
+        "dgn_timebase: latch of stopped channel %0d landed past its kept tick", i_tick.ev.channel
+    );
+
+  function automatic logic [SLOTS-1:0] oldest_bits(input logic [CHANNELS-1:0] channel);
+    logic [SLOTS-1:0] bits;
+    for (int k = 0; k < SLOTS; k++) begin
+      bits[k] = |(oldest[k] & channel);
+    end
+    return bits;
+  endfunction
 `endif
 
 endmodule

@@ -253,6 +253,8 @@ module dgn_top
   logic                                    ev_valid;
   logic                                    ev_ready;
   event_t                                  ev;
+  logic                                    tick_push;
+  ch_t                                     tick_push_channel;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     dgn_lane #(
@@ -345,14 +347,16 @@ module dgn_top
   );
 
   dgn_evq u_evq (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_ev_valid (lane_ev_valid),
-    .o_ev_ready (lane_ev_ready),
-    .i_ev       (lane_ev),
-    .o_ev_valid (ev_valid),
-    .i_ev_ready (ev_ready),
-    .o_ev       (ev)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_ev_valid          (lane_ev_valid),
+    .o_ev_ready          (lane_ev_ready),
+    .i_ev                (lane_ev),
+    .o_ev_valid          (ev_valid),
+    .i_ev_ready          (ev_ready),
+    .o_ev                (ev),
+    .o_tick_push         (tick_push),
+    .o_tick_push_channel (tick_push_channel)
   );
 
   // Scheduler
@@ -548,6 +552,8 @@ module dgn_top
     .i_stream_start_index (stream_start_index),
     .i_stream_decim       (stream_decim),
     .i_wblock             (wblock),
+    .i_tick_push          (tick_push),
+    .i_tick_push_channel  (tick_push_channel),
     .i_tick_valid         (tick_valid),
     .o_tick_ready         (tick_ready),
     .i_tick               (tick),

@@ -20,6 +20,9 @@ module tb_evq;
   logic                out_valid;
   logic                out_ready;
   event_t              out_ev;
+  logic                tick_push;
+  ch_t                 tick_push_channel;
+  int                  ticks_pushed;
   int                  sent[LANES];
   int                  got[LANES];
   int                  cycle;
@@ -31,14 +34,16 @@ module tb_evq;
   dgn_evq #(
     .DEPTH (16)
   ) dut (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_ev_valid (in_valid),
-    .o_ev_ready (in_ready),
-    .i_ev       (in_ev),
-    .o_ev_valid (out_valid),
-    .i_ev_ready (out_ready),
-    .o_ev       (out_ev)
+    .i_clk               (clk),
+    .i_rst_n             (rst_n),
+    .i_ev_valid          (in_valid),
+    .o_ev_ready          (in_ready),
+    .i_ev                (in_ev),
+    .o_ev_valid          (out_valid),
+    .i_ev_ready          (out_ready),
+    .o_ev                (out_ev),
+    .o_tick_push         (tick_push),
+    .o_tick_push_channel (tick_push_channel)
   );
 
   initial begin
@@ -54,6 +59,7 @@ module tb_evq;
     e.sidx     = sidx_t'(n);
     e.epoch_cnt = $urandom;
     e.sums[TAP_P].i = $urandom;
+    e.kind     = ($urandom % 4 == 0) ? EV_TICK : EV_DUMP;
     return e;
   endfunction
 
@@ -65,6 +71,14 @@ module tb_evq;
       out_ready <= 1'b0;
     end else begin
       out_ready <= ($urandom % 100) < 32'(ready_pct);
+      // the tick push names exactly the tick latch taken from a lane
+      if (tick_push != ((in_valid & in_ready) != '0 && in_ev[tick_push_channel].kind == EV_TICK)
+          || (tick_push && !(in_valid[tick_push_channel] && in_ready[tick_push_channel]))) begin
+        errors++;
+        $display("ERROR: tick push %0d for channel %0d does not match the lane taken", tick_push,
+                 tick_push_channel);
+      end
+      if (tick_push) ticks_pushed <= ticks_pushed + 1;
       for (int l = 0; l < LANES; l++) begin
         if (in_valid[l] && in_ready[l]) begin
           sent[l]     <= sent[l] + 1;
@@ -94,6 +108,7 @@ module tb_evq;
     void'($urandom(seed));
     cycle     = 0;
     errors    = 0;
+    ticks_pushed = 0;
     valid_pct = 60;
     ready_pct = 50;
     for (int l = 0; l < LANES; l++) begin
@@ -109,7 +124,8 @@ module tb_evq;
     while (got[0] + got[1] + got[2] + got[3] < LANES * EVENTS) @(posedge clk);
     repeat (5) @(posedge clk);
     if (errors == 0 && !out_valid) begin
-      $display("PASS evq seed %0d: %0d events in order, %0d cycles", seed, LANES * EVENTS, cycle);
+      $display("PASS evq seed %0d: %0d events in order, %0d tick pushes, %0d cycles", seed,
+               LANES * EVENTS, ticks_pushed, cycle);
       $finish;
     end else begin
       $display("FAIL evq seed %0d: %0d errors", seed, errors);

@@ -32,6 +32,8 @@ module tb_timebase #(
   sidx_t     [        STREAMS-1:0]   start_index;
   logic      [        STREAMS-1:0][1:0] decim;
   blk_t      [        STREAMS-1:0]   wblock;
+  logic                              tick_push;
+  ch_t                               tick_push_channel;
   logic                              tick_valid;
   logic                              tick_ready;
   lock_event_t                       tick;
@@ -58,6 +60,8 @@ module tb_timebase #(
       .i_stream_start_index(start_index),
       .i_stream_decim      (decim),
       .i_wblock            (wblock),
+      .i_tick_push         (tick_push),
+      .i_tick_push_channel (tick_push_channel),
       .i_tick_valid        (tick_valid),
       .o_tick_ready        (tick_ready),
       .i_tick              (tick),
@@ -87,9 +91,12 @@ module tb_timebase #(
   longint   model_next;
   int       model_num;
   bit       model_active[CHANNELS];
+  bit       model_owed[CHANNELS];
+  bit       model_held[CHANNELS];
   int       markers_seen;
   int       records_seen;
   int       dropped;
+  int       held_stops;
 
   function automatic mask_t channel_mask(input int c);
     mask_t mask = '0;
@@ -140,6 +147,9 @@ module tb_timebase #(
     mask_t expected;
     if (!tick_cfg.enable || idx < model_next) return;
     if (wait_num.size() == 4) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if ((wait_expected[0] & channel_mask(c)) != '0) model_held[c] = 0;
+      end
       wait_missing[0]  = wait_missing[0] | wait_expected[0];
       wait_expected[0] = '0;
       flush_markers();
@@ -158,7 +168,29 @@ module tb_timebase #(
     flush_markers();
   endfunction
 
+  // oldest waiting tick that still expects channel c, or -1
+  function automatic int oldest_expected(input int c);
+    for (int k = 0; k < wait_num.size(); k++) begin
+      if ((wait_expected[k] & channel_mask(c)) != '0) return k;
+    end
+    return -1;
+  endfunction
+
+  // A held channel's oldest tick goes missing if its latch lands elsewhere.
   function automatic void model_latch(input lock_event_t t);
+    int c = int'(t.ev.channel);
+    int kept = model_held[c] ? oldest_expected(c) : -1;
+    model_owed[c] = 0;
+    model_held[c] = 0;
+    model_record(t);
+    if (kept >= 0 && kept < wait_num.size() && wait_num[kept] != int'(t.ev.tick_num)) begin
+      wait_expected[kept] = wait_expected[kept] & ~channel_mask(c);
+      wait_missing[kept]  = wait_missing[kept] | channel_mask(c);
+    end
+    flush_markers();
+  endfunction
+
+  function automatic void model_record(input lock_event_t t);
     int    c = int'(t.ev.channel);
     mask_t keep = ~channel_mask(c);
     // Icarus Verilog 13 crashes on a record declared inside the loop
@@ -185,17 +217,22 @@ module tb_timebase #(
         wait_missing[k]  = wait_missing[k] & keep;
         wait_excluded[k] = wait_excluded[k] & keep;
         wait_records[k]  = wait_records[k] + 1;
-        flush_markers();
         return;
       end
     end
     dropped++;
   endfunction
 
+  // A channel whose latch is on its way stays expected at its oldest tick.
   function automatic void model_leave(input int c);
     mask_t left;
+    int    kept = model_owed[c] ? oldest_expected(c) : -1;
+    if (kept >= 0) begin
+      model_held[c] = 1;
+      held_stops++;
+    end
     for (int k = 0; k < wait_num.size(); k++) begin
-      left             = wait_expected[k] & channel_mask(c);
+      left             = (k == kept) ? '0 : wait_expected[k] & channel_mask(c);
       wait_expected[k] = wait_expected[k] & ~left;
       wait_missing[k]  = wait_missing[k] | left;
     end
@@ -208,6 +245,12 @@ module tb_timebase #(
     mask_t  left;
     for (int c = 0; c < CHANNELS; c++) begin
       stream_channels[c] = (int'(ch_stream[c]) == s);
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (model_held[c] && stream_channels[c] && oldest_expected(c) >= 0
+          && wait_index[oldest_expected(c)] >= bound) begin
+        model_held[c] = 0;
+      end
     end
     for (int k = 0; k < wait_num.size(); k++) begin
       if (wait_index[k] >= bound) begin
@@ -228,7 +271,9 @@ module tb_timebase #(
 
   always @(posedge clk) begin
     if (rst_n && rec_valid && rec_ready) begin
-      check(expect_rec.size() != 0, "record with none expected");
+      check(expect_rec.size() != 0,
+            $sformatf("record with none expected: type %0h num %0d missing %h", rec[0][7:0],
+                      rec[0][63:48], rec[2]));
       if (expect_rec.size() != 0) begin
         next_rec = expect_rec.pop_front();
         check(rec == next_rec, $sformatf("record type %0h num %0d: got %h exp %h", rec[0][7:0],
@@ -278,7 +323,18 @@ module tb_timebase #(
     return t;
   endfunction
 
-  task automatic latch(input int c, input int num);
+  // a lane pushes a latch into the event queue
+  task automatic push(input int c);
+    @(posedge clk);
+    tick_push         <= 1'b1;
+    tick_push_channel <= ch_t'(c);
+    @(posedge clk);
+    tick_push <= 1'b0;
+    model_owed[c] = 1;
+  endtask
+
+  // the latch reaches the time base
+  task automatic land(input int c, input int num);
     lock_event_t t = random_latch(c, num);
     @(posedge clk);
     tick       <= t;
@@ -287,6 +343,11 @@ module tb_timebase #(
     tick_valid <= 1'b0;
     model_latch(t);
     settle();
+  endtask
+
+  task automatic latch(input int c, input int num);
+    push(c);
+    land(c, num);
   endtask
 
   task automatic set_active(input int c, input bit value);
@@ -381,6 +442,38 @@ module tb_timebase #(
     check(markers_seen == 2, "stopped channel not expected later");
   endtask
 
+  // channels that stop while their latch is on its way
+  task automatic test_stop_in_flight();
+    for (int c = 0; c < 4; c++) set_active(c, 1);
+    instant(tick_index(0));
+    push(1);
+    latch(0, 0);
+    set_active(1, 0);
+    latch(2, 0);
+    latch(3, 0);
+    check(markers_seen == 0, "tick 0 waits for the latch of stopped channel 1");
+    land(1, 0);
+    check(records_seen == 4 && markers_seen == 1 && dropped == 0,
+          "latch of stopped channel 1 written before marker 0");
+    // stopped with two ticks waiting, then started again before the latch lands
+    instant(tick_index(1));
+    instant(tick_index(2));
+    latch(0, 1);
+    latch(3, 1);
+    push(2);
+    set_active(2, 0);
+    check(markers_seen == 1, "tick 1 waits for the latch of stopped channel 2");
+    set_active(2, 1);
+    instant(tick_index(3));
+    land(2, 1);
+    check(markers_seen == 2, "marker 1 after the latch of channel 2");
+    latch(0, 2);
+    latch(3, 2);
+    check(markers_seen == 3, "marker 2 names channel 2 missing");
+    for (int c = 0; c < 4; c++) if (c != 1) latch(c, 3);
+    check(markers_seen == 4 && dropped == 0, "marker 3 with restarted channel 2 latched");
+  endtask
+
   // a disabled stream excludes its channels from ticks past its last block
   task automatic test_stream();
     ch_stream[2] = 2'd1;
@@ -462,12 +555,49 @@ module tb_timebase #(
     check(markers_seen == 4 && records_seen == 4, "tick 3 marked without channel 0");
   endtask
 
-  // Latches owed, as channel and tick. The queues are static because
-  // Icarus Verilog cannot run a task with a queue of its own.
+  // Latches owed, as channel and tick, and latches pushed and not yet landed.
+  // The queues are static because Icarus Verilog cannot run a task with a
+  // queue of its own.
   int pend_channel[$];
   int pend_tick[$];
+  int way_channel[$];
+  int way_tick[$];
 
-  // random arrivals, lags, stops and restarts
+  function automatic bit on_way(input int c);
+    for (int n = 0; n < way_channel.size(); n++) begin
+      if (way_channel[n] == c) return 1;
+    end
+    return 0;
+  endfunction
+
+  // push the oldest owed latch of the channel of a random entry
+  task automatic push_some();
+    int pick = $urandom_range(pend_channel.size() - 1) / ($urandom_range(1) + 1);
+    int c = pend_channel[pick];
+    if (on_way(c)) return;
+    for (int n = 0; n < pick; n++) begin
+      if (pend_channel[n] == c) begin
+        pick = n;
+        break;
+      end
+    end
+    push(c);
+    way_channel.push_back(c);
+    way_tick.push_back(pend_tick[pick]);
+    pend_channel.delete(pick);
+    pend_tick.delete(pick);
+  endtask
+
+  task automatic land_some();
+    int pick = $urandom_range(way_channel.size() - 1);
+    int c = way_channel[pick];
+    int t = way_tick[pick];
+    way_channel.delete(pick);
+    way_tick.delete(pick);
+    land(c, t);
+  endtask
+
+  // random arrivals, lags, stops and restarts, some stops with a latch on its way
   task automatic test_random(input int ticks);
     for (int c = 0; c < CHANNELS; c++) begin
       ch_stream[c] = stream_t'($urandom_range(STREAMS - 1));
@@ -481,19 +611,22 @@ module tb_timebase #(
           pend_tick.push_back(k);
         end
       end
-      // latch a random subset of what is owed, oldest most likely
-      for (int n = $urandom_range(pend_channel.size()); n > 0 && pend_channel.size() != 0; n--) begin
-        int pick = $urandom_range(pend_channel.size() - 1) / ($urandom_range(1) + 1);
-        int c = pend_channel[pick];
-        int t = pend_tick[pick];
-        pend_channel.delete(pick);
-        pend_tick.delete(pick);
-        if (active[c]) latch(c, t);
+      // push and land a random part of what is owed, landing most of it
+      for (int n = $urandom_range(2 * pend_channel.size()); n > 0; n--) begin
+        if (pend_channel.size() != 0 && (way_channel.size() == 0 || $urandom_range(1) == 0)) begin
+          push_some();
+        end else if (way_channel.size() != 0 && $urandom_range(3) != 0) begin
+          land_some();
+        end
       end
-      if ($urandom_range(7) == 0) begin
+      // toggle a channel, half the time one with a latch on its way
+      if ($urandom_range(3) == 0) begin
         int c = $urandom_range(CHANNELS - 1);
+        if (way_channel.size() != 0 && $urandom_range(1) == 0) begin
+          c = way_channel[$urandom_range(way_channel.size() - 1)];
+        end
         set_active(c, !active[c]);
-        // a stopped channel owes no more latches
+        // a stopped channel pushes no more latches, and those on their way land
         for (int n = pend_channel.size() - 1; n >= 0; n--) begin
           if (pend_channel[n] == c) begin
             pend_channel.delete(n);
@@ -503,14 +636,13 @@ module tb_timebase #(
       end
     end
     // everything owed, then enough empty ticks to flush
-    while (pend_channel.size() != 0) begin
-      int c = pend_channel.pop_front();
-      int t = pend_tick.pop_front();
-      if (active[c]) latch(c, t);
+    while (pend_channel.size() != 0 || way_channel.size() != 0) begin
+      if (pend_channel.size() != 0) push_some();
+      if (way_channel.size() != 0) land_some();
     end
     check(wait_num.size() == 0, "every tick marked");
-    $display("random: %0d markers, %0d measurement records, %0d dropped latches", markers_seen,
-             records_seen, dropped);
+    $display("random: %0d markers, %0d measurement records, %0d dropped latches, %0d stops with a latch on its way",
+             markers_seen, records_seen, dropped, held_stops);
   endtask
 
   // reset with ticks waiting and a latch held across it
@@ -520,6 +652,7 @@ module tb_timebase #(
     instant(tick_index(1));
     latch(0, 0);
     check(markers_seen == 0, "two ticks waiting before reset");
+    push(1);
     @(posedge clk);
     tick       <= random_latch(1, 0);
     tick_valid <= 1'b1;
@@ -531,16 +664,20 @@ module tb_timebase #(
       @(posedge clk);
       check(!rec_valid, "no record offered in reset");
     end
+    // the event path is reset with the time base, so the latch goes too
+    tick_valid <= 1'b0;
     clear_waiting();
     expect_rec.delete();
     model_next = longint'(tick_cfg.phase);
     model_num  = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      model_owed[c] = 0;
+      model_held[c] = 0;
+    end
     rst_n <= 1'b1;
     ready_percent = 60;
-    do @(posedge clk); while (!tick_ready);
-    tick_valid <= 1'b0;
-    dropped++;
     settle();
+    latch(1, 0);
     check(longint'(next_index) == longint'(tick_cfg.phase) && next_num == 0 && marked_num == 0,
           "tick sequence restarts after reset");
     for (int k = 0; k < 3; k++) begin
@@ -561,18 +698,23 @@ module tb_timebase #(
     index_valid = 1'b0;
     index       = '0;
     tick_valid  = 1'b0;
+    tick_push   = 1'b0;
+    tick_push_channel = '0;
     tick        = random_latch(0, 0);
     active      = '0;
     running     = '1;
     model_next  = 0;
     model_num   = 0;
     dropped     = 0;
+    held_stops  = 0;
     markers_seen = 0;
     records_seen = 0;
     ready_percent = 60;
     for (int c = 0; c < CHANNELS; c++) begin
       ch_stream[c]    = stream_t'(0);
       model_active[c] = 0;
+      model_owed[c]   = 0;
+      model_held[c]   = 0;
     end
     for (int s = 0; s < STREAMS; s++) begin
       start_index[s] = sidx_t'(8 * $urandom_range(1000));
@@ -596,6 +738,7 @@ module tb_timebase #(
     else if (test_name == "lags") test_lags();
     else if (test_name == "late_start") test_late_start();
     else if (test_name == "stop") test_stop();
+    else if (test_name == "stop_in_flight") test_stop_in_flight();
     else if (test_name == "stream") test_stream();
     else if (test_name == "stream_bound") test_stream_bound();
     else if (test_name == "fifth") test_fifth();
