@@ -29,6 +29,9 @@ module m132_env
     input logic  [STREAMS-1:0][1:0] i_stream_decim,
     input blk_t  [STREAMS-1:0]      i_wblock,
 
+    input logic i_tick_push,
+    input ch_t  i_tick_push_channel,
+
     input  logic        i_tick_valid,
     output logic        o_tick_ready,
     input  lock_event_t i_tick,
@@ -79,6 +82,8 @@ module m132_env
       .i_stream_start_index(i_stream_start_index),
       .i_stream_decim      (i_stream_decim),
       .i_wblock            (i_wblock),
+      .i_tick_push         (i_tick_push),
+      .i_tick_push_channel (i_tick_push_channel),
       .i_tick_valid        (i_tick_valid),
       .o_tick_ready        (o_tick_ready),
       .i_tick              (i_tick),
