@@ -56,7 +56,7 @@ The features below are built and exercised by the tests in `make test`.
 | Detector | Cell powers at four per clock, noncoherent accumulation of up to 255 blocks with exponent alignment in one-port banks, half-block maximum, peak, second peak outside a circular exclusion, noise floor, threshold and ratio compare without division, 32-entry candidate queue, three-bin verification dwells with interpolated Doppler, search and verification records |
 | Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background, index corrections carried again after an NCO write, symbol records |
 | Loop processor | Costas and atan2 PLL, FLL cross-product, early-minus-late power DLL normalized by a noise-corrected prompt power, bump-jump, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages, return to FLL-assisted pull-in on loss of lock |
-| Time base | Receiver ticks, measurement records, epoch markers with missing and excluded masks, 1PPS on the sample clock aligned through the recorded index offset |
+| Time base | Receiver ticks, measurement records, epoch markers with missing and excluded masks, markers that wait for the latch of a channel stopped while its latch is still in the event queue, 1PPS on the sample clock aligned through the recorded index offset |
 | Host interface | AXI4-Lite registers with an acquisition register window, eight-entry command queue, AXI4 record writer with three rings, producer-index write-back, a drained flag per disabled ring (R_STATUS.IDLE), interrupts |
 
 ## Repository
@@ -263,7 +263,9 @@ also named in `dv/known_issues.txt`.
   42.6 ps and 7.3 ps, no DRC violation), and it was run with the port delays
   taken from the clock at the port, before the change to the register
   clock. Its routed netlist passes the nine time base unit tests in Icarus
-  Verilog from unknown flops (`make gate-timebase`). The front end is routed
+  Verilog from unknown flops (`make gate-timebase`). That layout predates
+  the time base's two ports for tick latches on their way, so the gate-level
+  run needs a new layout and has not been run since. The front end is routed
   with no DRC violation and meets setup at both corners (277.3 ps at WC,
   459.1 ps at BC) and hold at WC (65.3 ps), but misses hold at BC by 6.6 ps
   (-25.4 ps in all) on registered outputs to its ports, whose budget asks
@@ -394,8 +396,13 @@ also named in `dv/known_issues.txt`.
   does not reproduce those chips.
 - A lane can stall for code memory when both components are memory codes
   above about 0.9 chips per sample. It stalls and never produces wrong chips.
-- If a channel stops while its tick latch is in flight and the tick's marker
-  is already written, the latch is dropped.
+- START takes the channel's next tick from the time base at least two clocks
+  before the channel becomes active. A tick that arrives in those clocks is
+  latched by the channel, but the channel is not in the tick's set, against
+  the START rule of the specification. Its latch is written if the tick's
+  marker is not yet out and is otherwise dropped without any mark in the
+  marker. This was found by reading the scheduler and the time base, and no
+  test places a tick arrival in those clocks.
 - With blanking enabled, the last 15 instants before a pause in playback
   reach the stream only when the next beats arrive.
 - The power-up rule of the async FIFOs, both resets for eight clocks of the
