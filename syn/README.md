@@ -162,6 +162,12 @@ acquisition record), the acquisition input (one reset) and the lock unit
 their rows are of the earlier commits named in them and were not measured
 on the current design.
 
+On 729e80b the time base was synthesized again, after it gained a bit per
+channel for a tick latch on its way and the hold of a stopped channel's
+oldest tick. The two tick push outputs that the event queue gained in the
+same commit were not synthesized, so the event queue's row is of the RTL
+before them.
+
 | Unit | Cells | Slack WC (ps) | Slack BC (ps) | Commit | Make target |
 |------|------:|--------------:|--------------:|--------|-------------|
 | Correlator lane (one of four) | 75,601 | 401.9 | 508.9 | fe14fef | `make synth-unit UNIT=lane` |
@@ -173,7 +179,8 @@ on the current design.
 | Code memory | 1,407 | 1,463.0 | 1,543.1 | fe14fef | `make synth-unit UNIT=codemem` |
 | Event queue | 4,287 | 273.4 | 449.1 | fe14fef | `make synth-unit UNIT=evq` |
 | Front end | 33,705 | 516.4 | 564.4 | 995d58f | `make synth-unit UNIT=fe` |
-| Time base | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
+| Time base, before the hold of a stopped channel's tick | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
+| Time base | 25,724 | 515.5 | 566.4 | 729e80b | `make synth-unit UNIT=timebase` |
 | Lock unit | 68,443 | 150.1 | 387.4 | 5bb4e3f | `make synth-unit UNIT=lock` |
 | Loop processor | 83,396 | 559.0 | 585.8 | 5bb4e3f | `make synth-unit UNIT=loop` |
 | Host interface | 45,552 | 369.5 | 493.4 | f54716c | `make synth-unit UNIT=host` |
@@ -567,11 +574,11 @@ lock unit and loop processor have not been tried.
 
 ### 5.1 Gate-level simulation
 
-`make gate-timebase` runs the nine tests of the time base unit testbench in
-Icarus Verilog on two netlists of `make pnr UNIT=timebase`: the synthesized
-netlist (`1_2_yosys.v`) and the routed netlist (`6_final.v`). The standard
-cells are the platform's RVT behavioural models, and physical cells come from
-its empty models. The testbench runs at the unit's default size of 64
+`make gate-timebase` runs the tests of the time base unit testbench named in
+`dv/gate/gate.mk` in Icarus Verilog on two netlists of
+`make pnr UNIT=timebase`: the synthesized netlist (`1_2_yosys.v`) and the
+routed netlist (`6_final.v`). The standard cells are the platform's RVT
+behavioural models, and physical cells come from its empty models. The testbench runs at the unit's default size of 64
 channels and 4 streams, and a wrapper in `dv/gate/` takes the place of the
 unit's module around the netlist. Every flop starts unknown and reset is
 asserted for the first five clocks. After reset, the wrapper checks at every
@@ -591,7 +598,9 @@ below was not counted in this way.
 
 The table below gives the results of `make gate-timebase` on both
 netlists of the time base layout in section 5. The whole target took
-6 min 16 s.
+6 min 16 s. That layout predates the time base's two ports for tick latches
+on their way and the test `stop_in_flight`, so the target needs a new
+`make pnr UNIT=timebase` and has not been run since.
 
 | Test | Checks | Synthesized netlist | Routed netlist |
 |------|-------:|---------------------|----------------|
