@@ -73,6 +73,8 @@ void Model::reset() {
   tick_phase_ = 0;
   tick_next_ = 0;
   tick_next_num_ = 0;
+  marked_valid_ = false;
+  marked_index_ = 0;
   waits_.clear();
   ring_.fill(Ring{});
   idle_reads_.clear();
@@ -156,6 +158,7 @@ void Model::reg_write(uint32_t addr, uint32_t data) {
       if (en && !tick_en_) {
         tick_next_ = tick_phase_;
         tick_next_num_ = 0;
+        marked_valid_ = false;
       }
       tick_en_ = en;
       break;
@@ -815,6 +818,14 @@ void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
   const Chan& c = ch_[chn];
   const Stream& st = st_[c.cfg.stream];
   const uint64_t tidx = (st.n0 + (ev.sidx << st.decim)) & kSidxMask;
+
+  // A latch of a tick already marked is dropped, with no record and no count
+  if (marked_valid_ && tidx <= marked_index_) {
+    bool waiting = false;
+    for (const auto& w : waits_) waiting |= w.index == tidx;
+    if (!waiting) return;
+  }
+
   Record r;
   r.w[0] = kRecMeas | (uint64_t(chn) << 8) | (uint64_t(c.session) << 16) |
            (uint64_t(ls.pll_lock) << 24) | (uint64_t(ls.fll_lock) << 25) |
@@ -832,16 +843,16 @@ void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
   meas[chn].push_back(r);
   ++meas_total;
 
+  // The latch is counted and takes the channel out of both masks, also after
+  // the channel has left the set
   for (auto& w : waits_) {
     if (w.index != tidx) continue;
-    if (!w.latched[chn] && (w.missing[chn] == false)) {
-      bool in_set = false;
-      for (int m : w.set) in_set |= (m == chn);
-      if (in_set) {
-        w.latched[chn] = true;
-        w.written++;
-      }
+    if (!w.latched[chn]) {
+      w.latched[chn] = true;
+      w.written++;
     }
+    w.missing[chn] = false;
+    w.excluded[chn] = false;
   }
 }
 
@@ -901,6 +912,8 @@ void Model::retire_markers() {
     }
     markers.push_back(r);
     ++marker_total;
+    marked_valid_ = true;
+    marked_index_ = w.index;
     waits_.pop_front();
   }
 }

@@ -401,6 +401,8 @@ class Model {
   uint64_t tick_phase_ = 0;
   uint64_t tick_next_ = 0;             // input index of the next tick to arrive
   uint16_t tick_next_num_ = 0;
+  bool     marked_valid_ = false;      // a tick was marked since the last enable
+  uint64_t marked_index_ = 0;          // input index of the last marked tick
   std::deque<TickWait> waits_;
 
   std::array<Ring, kRings> ring_;
