@@ -224,3 +224,20 @@ ACC_SWEEP := "4.092 Msps" 4.092e6 0 512 1000 12 "4.092 Msps" 4.092e6 500 512 100
 accuracy-sweep: $(TOP_BUILD)/model/dgn_model_test
 	@$< --sweep $(ACC_SWEEP) $(ACC_PROCS) > $(TOP_BUILD)/model/sweep.log 2>&1; rc=$$?; \
 	  cat $(TOP_BUILD)/model/sweep.log; grep -q '^PASS' $(TOP_BUILD)/model/sweep.log && [ $$rc -eq 0 ]
+
+# Pooled figures at every condition of the sweep, outside make test, with
+# ACC_SWEEP_WINDOWS windows each. 120 windows bring the DLL jitter's standard
+# error to about 4%, so each figure decides against the 25% band.
+ACC_SWEEP_WINDOWS ?= 120
+ACC_SWEEP_POOLED := "4.092 Msps" 4.092e6 0 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 500 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 1000 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 3000 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 1000 256 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.1 Msps" 4.1e6 1000 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "16.368 Msps" 16.368e6 0 512 2000 $(ACC_SWEEP_WINDOWS) \
+                    "16.368 Msps" 16.368e6 3000 512 2000 $(ACC_SWEEP_WINDOWS)
+.PHONY: accuracy-sweep-pooled
+accuracy-sweep-pooled: $(TOP_BUILD)/model/dgn_model_test
+	@$< --sweep $(ACC_SWEEP_POOLED) $(ACC_PROCS) > $(TOP_BUILD)/model/sweep_pooled.log 2>&1; rc=$$?; \
+	  cat $(TOP_BUILD)/model/sweep_pooled.log; grep -q '^PASS' $(TOP_BUILD)/model/sweep_pooled.log && [ $$rc -eq 0 ]
