@@ -385,6 +385,16 @@ bool Model::start_in_range(const ChanCfg& cfg, const std::array<uint32_t, 32>& s
     ok = ok && (sh[17] & 0x3ff) < cfg.comp[1].sec_len;
     ok = ok && ((sh[17] >> 24) & 31) < cfg.data_integ;
   }
+
+  // Code memory bound on the START code rate, with one word counted extra
+  // for every period that ends inside a word
+  const uint64_t memories = (cfg.comp[0].memory ? 1 : 0) + (cfg.pair && cfg.comp[1].memory ? 1 : 0);
+  if (memories) {
+    const uint64_t len = cfg.code_len;
+    const uint64_t words = len % 64 == 0 ? len / 64 : len / 64 + 2;
+    const uint64_t rate = sh[14];
+    ok = ok && memories * words * rate <= (30 * len << 22) && rate < (uint64_t(31) << 27);
+  }
   return ok;
 }
 
