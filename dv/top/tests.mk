@@ -241,3 +241,12 @@ ACC_SWEEP_POOLED := "4.092 Msps" 4.092e6 0 512 1000 $(ACC_SWEEP_WINDOWS) \
 accuracy-sweep-pooled: $(TOP_BUILD)/model/dgn_model_test
 	@$< --sweep $(ACC_SWEEP_POOLED) $(ACC_PROCS) > $(TOP_BUILD)/model/sweep_pooled.log 2>&1; rc=$$?; \
 	  cat $(TOP_BUILD)/model/sweep_pooled.log; grep -q '^PASS' $(TOP_BUILD)/model/sweep_pooled.log && [ $$rc -eq 0 ]
+
+# Tests of the tick latch at STOP, the START rate check and the event queue
+# behind secondary-code searches. The builds are defined again so that their
+# recipes take the longer source list, which make reports as overridden.
+TOP_CXX_SRC += $(TOP_ROOT)/dv/top/dgn_tests_release.cpp
+$(foreach c,default min max,$(eval $(call TOP_BUILD_RULE,$(c))))
+TOP_TESTS_RELEASE := tick_stop_flight start_code_rate
+$(foreach t,$(TOP_TESTS_RELEASE),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
+TESTS += $(addprefix top_,$(TOP_TESTS_RELEASE))
