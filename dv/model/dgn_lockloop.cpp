@@ -321,6 +321,7 @@ LockState SpecLock::event(const Event& ev, const ChanCfg&, std::vector<Record>& 
         c.sg.push_back(is < 0);
         c.st.push_back(t);
         if (c.sg.size() == 32) {
+          ++searches;
           unsigned matches = 0, found = 0;
           for (unsigned r = 0; r < s0; ++r) {
             bool ok = true;

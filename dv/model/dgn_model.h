@@ -151,6 +151,7 @@ class LockModel {
   // Loss-of-lock flag for CH_STATUS and the count of declarations
   virtual bool lol_flag(int) const { return false; }
   uint64_t lol_declared = 0;
+  uint64_t searches = 0;               // full windows tested for secondary sync
 };
 
 class LoopModel {
