@@ -240,7 +240,8 @@ void t_tick_stop_flight(Env& e) {
 // =============================================================================
 struct RateCase {
   const char* what;
-  int         ch;
+  bool        pair, memory0, memory1;
+  unsigned    length;
   uint32_t    rate;
   bool        accepted;
 };
@@ -255,7 +256,7 @@ uint32_t memory_rate_limit(unsigned memories, unsigned length) {
 
 void t_start_code_rate(Env& e) {
   Bench& b = e.b();
-  if (b.params.channels < 6) throw SkipTest{"the test needs six channels"};
+  if (b.params.channels < 10) throw SkipTest{"the test needs ten channels"};
   bringup(e);
   SignalSource src(b.params, 977, 2.0);
   b.source = &src;
@@ -263,34 +264,6 @@ void t_start_code_rate(Env& e) {
   e.feed(2048);
   e.quiesce();
 
-  // Channels 1 to 5: memory pairs of 1,023 and 64 chips, a single memory
-  // code, a pair with one memory component, and a single LFSR code whose
-  // unused component 1 is a memory code
-  auto channel = [&](int ch, bool pair, bool mem0, bool mem1, unsigned length) {
-    ChanSetup c;
-    c.ch = ch;
-    c.pair = pair;
-    c.L = length;
-    c.memory[0] = mem0;
-    c.memory[1] = mem1;
-    c.lfsr[0] = gps_ca_program(10 + ch);
-    c.lfsr[1] = gps_ca_program(20 + ch);
-    c.mem_base[0] = 4000 + 64 * uint32_t(ch);
-    c.mem_base[1] = 4032 + 64 * uint32_t(ch);
-    c.sec_base[0] = c.sec_base[1] = 16000;
-    c.sec_len[0] = c.sec_len[1] = 1;
-    c.loop_lock = gps_loop(1024, true, 1, 1, 0, 1);
-    c.loop_lock[0] = c.loop_lock[1] = c.loop_lock[2] = 0;
-    c.chip = 3 * unsigned(ch);
-    for (int k = 0; k < 2; ++k) {
-      if (c.memory[k]) e.load_bits(c.mem_base[k], random_code(length, 300 + 10 * ch + k));
-    }
-    e.configure(c);
-    return c;
-  };
-  std::vector<ChanSetup> chans = {channel(0, false, false, false, 1023), channel(1, true, true, true, 1023),
-                                  channel(2, true, true, true, 64),      channel(3, false, true, false, 1023),
-                                  channel(4, true, true, false, 1023),   channel(5, false, false, true, 1023)};
   const uint32_t pair1023 = memory_rate_limit(2, 1023), pair64 = memory_rate_limit(2, 64);
   const uint32_t one1023 = memory_rate_limit(1, 1023);
   std::printf("largest rates: pair of 1,023 chips %s (%.4f chip per sample), pair of 64 %s (%.4f), one code %s\n",
@@ -300,38 +273,59 @@ void t_start_code_rate(Env& e) {
   expect(thousandths(pair1023) == 881 && thousandths(pair64) == 937 && one1023 == (31u << 27) - 1,
          "the bound's arithmetic differs from the examples of the START section");
 
-  // Each channel is refused just above its bound, then accepted at it
+  // One channel a case, so that a wrong decision does not carry over
   const std::vector<RateCase> cases = {
-      {"memory pair, L = 1,023, one above the bound", 1, pair1023 + 1, false},
-      {"memory pair, L = 1,023, at the bound", 1, pair1023, true},
-      {"memory pair, L = 64, one above the bound", 2, pair64 + 1, false},
-      {"memory pair, L = 64, at the bound", 2, pair64, true},
-      {"single memory code, 31/32 chip per sample", 3, 31u << 27, false},
-      {"single memory code, just below 31/32", 3, one1023, true},
-      {"pair with one memory code, 31/32", 4, 31u << 27, false},
-      {"pair with one memory code, just below 31/32", 4, one1023, true},
-      {"single LFSR code with a memory component 1", 5, 0xFFFFFFF0u, true},
-      {"single LFSR code, no memory code", 0, 0xFFFFFFF0u, true},
+      {"memory pair, L = 1,023, one above the bound", true, true, true, 1023, pair1023 + 1, false},
+      {"memory pair, L = 1,023, at the bound", true, true, true, 1023, pair1023, true},
+      {"memory pair, L = 64, one above the bound", true, true, true, 64, pair64 + 1, false},
+      {"memory pair, L = 64, at the bound", true, true, true, 64, pair64, true},
+      {"single memory code, 31/32 chip per sample", false, true, false, 1023, 31u << 27, false},
+      {"single memory code, just below 31/32", false, true, false, 1023, one1023, true},
+      {"pair with one memory code, 31/32", true, true, false, 1023, 31u << 27, false},
+      {"pair with one memory code, just below 31/32", true, true, false, 1023, one1023, true},
+      {"single LFSR code with a memory component 1", false, false, true, 1023, 0xFFFFFFF0u, true},
+      {"single LFSR code, no memory code", false, false, false, 1023, 0xFFFFFFF0u, true},
   };
   unsigned bad = 0;
-  for (const RateCase& c : cases) {
-    ChanSetup& s = chans[c.ch];
-    s.code_rate = c.rate;
-    const uint32_t before = b.rd(kRegChStatus0 + 4 * uint32_t(c.ch));
+  for (size_t k = 0; k < cases.size(); ++k) {
+    const RateCase& rc = cases[k];
+    ChanSetup c;
+    c.ch = int(k);
+    c.pair = rc.pair;
+    c.L = rc.length;
+    c.memory[0] = rc.memory0;
+    c.memory[1] = rc.memory1;
+    c.lfsr[0] = gps_ca_program(10 + int(k));
+    c.lfsr[1] = gps_ca_program(20 + int(k));
+    c.mem_base[0] = 4000 + 64 * uint32_t(k);
+    c.mem_base[1] = 4032 + 64 * uint32_t(k);
+    c.sec_base[0] = c.sec_base[1] = 16000;
+    c.sec_len[0] = c.sec_len[1] = 1;
+    c.loop_lock = gps_loop(1024, true, 1, 1, 0, 1);
+    c.loop_lock[0] = c.loop_lock[1] = c.loop_lock[2] = 0;
+    c.chip = 3 * unsigned(k);
+    c.code_rate = rc.rate;
+    for (int m = 0; m < 2; ++m) {
+      if (c.memory[m]) e.load_bits(c.mem_base[m], random_code(rc.length, 300 + 10 * k + m));
+    }
+    e.configure(c);
+    e.quiesce();
+
+    const uint32_t before = b.rd(kRegChStatus0 + 4 * uint32_t(k));
     b.wr(kRegStatus, 4);
     b.wr(kRegIrqStatus, 1u << kIrqCmdError);
-    e.start(s);
+    e.start(c);
     e.quiesce();
-    const uint32_t after = b.rd(kRegChStatus0 + 4 * uint32_t(c.ch));
+    const uint32_t after = b.rd(kRegChStatus0 + 4 * uint32_t(k));
     const bool refused = (b.rd(kRegStatus) & 4) != 0;
     const bool irq = (b.rd(kRegIrqStatus) & (1u << kIrqCmdError)) != 0;
-    bool ok = refused == !c.accepted && irq == !c.accepted;
-    if (c.accepted) {
+    bool ok = refused == !rc.accepted && irq == !rc.accepted;
+    if (rc.accepted) {
       ok = ok && (after & 7) == 3 && ((after >> 8) & 0xff) == (((before >> 8) + 1) & 0xff);
     } else {
-      ok = ok && after == before;
+      ok = ok && after == before && (after & 3) == 2;
     }
-    std::printf("%-50s rate %s: CH_STATUS %s to %s, CMD_REFUSED %d%s\n", c.what, hex(c.rate).c_str(),
+    std::printf("%-50s rate %s: CH_STATUS %s to %s, CMD_REFUSED %d%s\n", rc.what, hex(rc.rate).c_str(),
                 hex(before).c_str(), hex(after).c_str(), refused, ok ? "" : "  WRONG");
     if (!ok) ++bad;
   }
@@ -340,24 +334,118 @@ void t_start_code_rate(Env& e) {
   // bound from NCO_WRITE is taken without a check
   e.feed(6144);
   e.quiesce();
-  for (int ch = 0; ch < 6; ++ch) e.check_readback(ch);
+  for (size_t k = 0; k < cases.size(); ++k) e.check_readback(int(k));
   b.wr(kRegStatus, 4);
   e.nco_write(1, 0, pair1023 + (1u << 24), 0);
   e.feed(4096);
   e.quiesce();
   const bool nco_refused = (b.rd(kRegStatus) & 4) != 0;
-  for (int ch = 0; ch < 6; ++ch) e.check_readback(ch);
-  for (int ch = 0; ch < 6; ++ch) e.stop(ch);
+  for (size_t k = 0; k < cases.size(); ++k) e.check_readback(int(k));
+  for (size_t k = 0; k < cases.size(); ++k) {
+    if (b.model.channel_active(int(k))) e.stop(int(k));
+  }
   e.finish();
   expect(!nco_refused, "NCO_WRITE above the code memory bound was refused");
   expect(bad == 0, std::to_string(bad) + " of " + std::to_string(cases.size()) +
                        " START commands decided against the code memory bound");
 }
 
+// =============================================================================
+// Event queue while pilot channels search their secondary codes
+// =============================================================================
+// Channels 0 to 6 are pilot/data pairs of 512 chips at half a chip per
+// sample on noise, with a 1,000-chip secondary code to search. Their epochs
+// coincide, so all seven fill a window of 32 signs in the same block every
+// 32 blocks and hold seven dumps, whose searches of about 1,040 clocks each
+// run one after another. None declares sync, so the held dumps and the data
+// dumps behind them recur while channels 7 to 14 track GPS signals. The held
+// and deferred queues never fill, so the events of channels 7 to 14 must
+// pass and those channels keep up with the stream.
+void t_evq_search(Env& e) {
+  Bench& b = e.b();
+  constexpr int kSearching = 7, kTracking = 8;
+  if (b.params.channels < kSearching + kTracking) throw SkipTest{"the test needs 15 channels"};
+  bringup(e);
+  SignalSource src(b.params, 2024, 2.0);
+  src.set_sample_rate(kFs);
+  b.source = &src;
+  std::vector<Sat> sats;
+  for (int k = 0; k < kTracking; ++k) {
+    Sat s = gps_sat(kSearching + k, 0, 1 + 3 * k, -2000.0 + 550.0 * k, 5.0 + 37.0 * k, 45.0);
+    src.add(s.sig);
+    sats.push_back(s);
+  }
+  e.load_bits(5000, random_code(1000, 611));
+  e.stream_enable(0);
+  e.feed(2048);
+  e.quiesce();
+  const uint64_t n0 = b.model.stream_start(0), w = b.model.stream_wblock(0);
+  e.ticks(n0 + (w + 40) * 1024 + 8, 524288);
+  for (int k = 0; k < kTracking; ++k) {
+    align(sats[k].setup, src, k, n0 + w * 1024, 0.02);
+    start_sat(e, sats[k]);
+  }
+  for (int k = 0; k < kSearching; ++k) {
+    ChanSetup c;
+    c.ch = k;
+    c.pair = true;
+    c.L = 512;
+    c.lfsr[0] = gps_ca_program(20 + k);
+    c.lfsr[1] = gps_ca_program(10 + k);
+    c.sec_base[0] = 5000;
+    c.sec_len[0] = 1000;
+    c.sec_base[1] = 16000;
+    c.sec_len[1] = 1;
+    c.code_rate = 0x80000000u;
+    c.at_block = true;
+    c.start_block = uint32_t(w);
+    c.loop_lock = gps_loop(1024, false, 1, 1, 2, 0);
+    c.loop_lock[0] = c.loop_lock[1] = c.loop_lock[2] = 0;
+    c.loop_lock[3] |= 4u;
+    e.configure(c);
+    e.start(c);
+  }
+
+  // Four rounds of searches or more, with the lag of a searching and a tracking
+  // channel behind the write block read every four blocks
+  const uint64_t searches_before = b.model.lock_model()->searches;
+  int64_t worst_lag[2] = {0, 0};
+  for (int k = 0; k < 36; ++k) {
+    e.feed(4096);
+    const int64_t wnow = int64_t(b.model.stream_wblock(0));
+    for (int g = 0; g < 2; ++g) {
+      const auto rb = e.readback(g == 0 ? 1 : kSearching + 1);
+      const int64_t lag = wnow - int64_t(rb[8] | (uint64_t(rb[9]) << 32));
+      worst_lag[g] = std::max(worst_lag[g], lag);
+    }
+    if (k % 4 == 3) e.drain();
+  }
+  e.quiesce();
+  for (int ch = 0; ch < kSearching + kTracking; ++ch) e.check_readback(ch);
+  const uint64_t searches = b.model.lock_model()->searches - searches_before;
+  uint32_t overrun = 0;
+  for (int k = 0; k < 4; ++k) overrun |= b.rd(kRegOverrun0 + 4 * uint32_t(k));
+  std::printf("%llu windows searched, OVERRUN0 %s, largest lag behind the write block %lld blocks (searching) and "
+              "%lld (tracking)\n", (unsigned long long)searches, hex(overrun).c_str(), (long long)worst_lag[0],
+              (long long)worst_lag[1]);
+  e.finish();
+  expect(overrun == 0, "a channel overran while secondary-code searches ran");
+
+  // A tracking channel waits only for its own loop result, once in four
+  // blocks, behind at most the nine other dumps that a block brings to the
+  // loop processor (128 clocks each at most). With one block in flight and
+  // one for the readback's boundary that is under four blocks. Events held
+  // behind the searches, about 7,300 clocks, would add seven.
+  expect(worst_lag[1] <= 4, "tracking channel " + std::to_string(kSearching + 1) + " fell " +
+                                std::to_string(worst_lag[1]) + " blocks behind the write block during the searches");
+  expect(searches >= 3 * kSearching, "fewer than three windows searched a channel, so the stimulus failed");
+}
+
 struct Register {
   Register() {
     extra_tests()["tick_stop_flight"] = {t_tick_stop_flight, 4000000};
     extra_tests()["start_code_rate"] = {t_start_code_rate, 2000000};
+    extra_tests()["evq_search"] = {t_evq_search, 3000000};
   }
 } register_release_tests;
 

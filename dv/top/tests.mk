@@ -247,6 +247,6 @@ accuracy-sweep-pooled: $(TOP_BUILD)/model/dgn_model_test
 # recipes take the longer source list, which make reports as overridden.
 TOP_CXX_SRC += $(TOP_ROOT)/dv/top/dgn_tests_release.cpp
 $(foreach c,default min max,$(eval $(call TOP_BUILD_RULE,$(c))))
-TOP_TESTS_RELEASE := tick_stop_flight start_code_rate
+TOP_TESTS_RELEASE := tick_stop_flight start_code_rate evq_search
 $(foreach t,$(TOP_TESTS_RELEASE),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
 TESTS += $(addprefix top_,$(TOP_TESTS_RELEASE))
