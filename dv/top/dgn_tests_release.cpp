@@ -432,10 +432,10 @@ void t_evq_search(Env& e) {
   expect(overrun == 0, "a channel overran while secondary-code searches ran");
 
   // A tracking channel waits only for its own loop result, once in four
-  // blocks, behind at most the nine other dumps that a block brings to the
+  // blocks, behind at most the nine pilot dumps that a block brings to the
   // loop processor (128 clocks each at most). With one block in flight and
   // one for the readback's boundary that is under four blocks. Events held
-  // behind the searches, about 7,300 clocks, would add seven.
+  // behind the seven searches, about 7,300 clocks, would add seven.
   expect(worst_lag[1] <= 4, "tracking channel " + std::to_string(kSearching + 1) + " fell " +
                                 std::to_string(worst_lag[1]) + " blocks behind the write block during the searches");
   expect(searches >= 3 * kSearching, "fewer than three windows searched a channel, so the stimulus failed");
