@@ -211,8 +211,9 @@ void t_tick_stop_flight(Env& e) {
       if (k == victim && !in_set) continue;
       const bool named = (missing >> k) & 1;
       if (latched[k] == named) {
-        problems.push_back(name + ": channel " + std::to_string(k) + (latched[k] ? " written and" : " neither written nor") +
-                           " named missing, missing mask " + hex(missing));
+        problems.push_back(name + ": channel " + std::to_string(k) +
+                           (latched[k] ? " written and" : " neither written nor") + " named missing, missing mask " +
+                           hex(missing));
       }
     }
     if (pushed && (!latched[victim] || ((missing >> victim) & 1))) {
@@ -231,7 +232,8 @@ void t_tick_stop_flight(Env& e) {
   std::printf("%zu cases: channel 1 written in %u, named missing in %u\n", cases.size(), owed_latches, missing_named);
   for (const std::string& p : problems) std::printf("PROBLEM %s\n", p.c_str());
   e.finish();
-  expect(owed_latches > 0 && missing_named > 0, "the cases never both latched and missed the tick, so the stimulus failed");
+  expect(owed_latches > 0 && missing_named > 0,
+         "the cases never both latched and missed the tick, so the stimulus failed");
   expect(problems.empty(), std::to_string(problems.size()) + " markers or records against the tick set");
 }
 
