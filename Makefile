@@ -173,7 +173,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on every shipped build"
 	@echo "make test       every test, or one with T=<name>"
 	@echo "make test-long  the long runs outside make test"
-	@echo "make accuracy-pooled  pooled tracking accuracy on the model (accuracy-sweep: code bias)"
+	@echo "make accuracy-pooled  pooled tracking accuracy on the model (accuracy-sweep: code bias, accuracy-sweep-pooled: every sweep condition pooled)"
 	@echo "make test-times keep the test times of the last make test for the run order"
 	@echo "make elab       Yosys elaboration checks of the default build"
 	@echo "make cdc        structural clock domain crossing check (CDC_BUILDS: default st1 sb2)"
