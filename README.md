@@ -136,6 +136,7 @@ The targets below are run by hand and are not part of `.ci/run`.
 | `make coverage` | line and branch coverage per unit and the functional cover points, from the tests of `make test` rebuilt with coverage |
 | `make accuracy-pooled` | pooled PLL and DLL jitter and bias of the bit-exact model at both sample rates |
 | `make accuracy-sweep` | code bias and jitter of the model against sample rate, Doppler and spacing |
+| `make accuracy-sweep-pooled` | the conditions of `make accuracy-sweep` pooled over 120 windows each (`ACC_SWEEP_WINDOWS`) |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make synth-lines UNIT=<unit>` | ASAP7 synthesis and timing, and generic gates by source section |
 | `make pnr UNIT=<unit>` | place and route of one unit, with slack at both corners, DRC count and area |
 | `make gate-timebase` | the time base unit tests on its synthesized and routed netlists in Icarus Verilog |
@@ -225,6 +226,29 @@ block before them. Both runs matched the model at all 571 readbacks and in
 every record, so the RTL's figures are the model's. A run takes about
 12 minutes of processor time.
 
+The conditions of `make accuracy-sweep` were pooled over 120 windows each by
+`make accuracy-sweep-pooled`, with the sweep's seeds (from 1000 at 4.092 and
+4.1 Msps, from 2000 at 16.368 Msps) on two processes in 55 minutes. The
+table below gives the figures. Both jitters are percentages of their
+thermal-noise expressions, and the standard error is that of the DLL
+jitter. Every DLL figure above the 125% that the target allows is marked.
+
+| Sample rate | Doppler | Spacing | Windows | DLL jitter | Standard error | DLL bias | PLL jitter | DLL above 125% |
+|---|---|---|---|---|---|---|---|---|
+| 4.092 Msps | 0 Hz | 1 chip | 120 | 209.3% | 6.7% | +0.0432 chip | 245.4% (standard error 49.1%) | yes |
+| 4.092 Msps | 500 Hz | 1 chip | 120 | 181.5% | 5.4% | +0.0004 chip | 112.3% | yes |
+| 4.092 Msps | 1,000 Hz | 1 chip | 120 | 144.9% | 4.4% | -0.0028 chip | 116.0% | yes |
+| 4.092 Msps | 3,000 Hz | 1 chip | 120 | 110.5% | 4.3% | -0.0048 chip | 114.0% | no |
+| 4.092 Msps | 1,000 Hz | 0.5 chip | 120 | 142.3% | 3.6% | -0.0022 chip | 116.6% | yes |
+| 4.1 Msps | 1,000 Hz | 1 chip | 120 | 107.8% | 3.9% | -0.0004 chip | 113.5% | no |
+| 16.368 Msps | 0 Hz | 1 chip | 120 | 134.0% | 2.7% | +0.0314 chip | 31.0% | yes |
+| 16.368 Msps | 3,000 Hz | 1 chip | 120 | 115.2% | 4.2% | -0.0033 chip | 118.0% | no |
+
+The two DLL figures at 4.092 Msps and 0 Hz and 500 Hz have standard errors
+above the 5% at which a figure decides a target, although both lie more
+than five standard errors above 125%. Every bias lies within the
+half-sample bound that the sweep checks.
+
 ## Known issues
 
 Each line gives an issue and its reason. Tests that are expected to fail are
@@ -241,9 +265,23 @@ also named in `dv/known_issues.txt`.
   (`make accuracy-sweep`). Earlier attempts changed the discriminator's
   normalization, and an early and late tap offset of up to half a sample per
   block gave about 129% in a copy of the model, so the miss is listed after
-  three attempts. At 4.1 Msps, no multiple of the chip rate, the model gives
-  112% over 12 windows, and the DLL stays between 110% and 130% in the other
-  conditions of the sweep for reasons not isolated. `model_accuracy` is listed.
+  three attempts. `model_accuracy` is listed. Pooled over 120 windows each
+  (`make accuracy-sweep-pooled`, table in Measured results), the DLL is above
+  125% in five conditions of the sweep: 4.092 Msps at 0 Hz (209%), 500 Hz
+  (182%) and 1,000 Hz (145%) of Doppler with 1 chip spacing, 4.092 Msps at
+  1,000 Hz with 0.5 chip spacing (142%), and 16.368 Msps at 0 Hz (134%).
+  All five are at exact multiples of the chip rate with a code Doppler of
+  0.65 chip/s or less, where the sampled replica moves the discriminator in
+  one-sample steps. At 4.1 Msps, no multiple of the chip rate, the DLL
+  gives 108% and meets the target, and at 3,000 Hz it gives 111%
+  (4.092 Msps) and 115% (16.368 Msps).
+- At 0 Hz of Doppler the PLL jitter of the model lies outside the 25% band
+  at both rates: 245% at 4.092 Msps, with a standard error of 49% that
+  leaves the figure undecided, and 31% at 16.368 Msps, below the
+  thermal-noise expression itself (`make accuracy-sweep-pooled`). The
+  conditions of the target have 1,000 Hz of Doppler and meet it. The cause
+  was not investigated, and a carrier phase that stays within one step of
+  the 3-bit phase table over many updates is one unchecked candidate.
 - With a sample rate that is an exact multiple of the chip rate (81.84 MHz
   and its decimations), code tracking moves in steps of one sample until code
   Doppler carries the chip edges across the samples, so it is coarse at low
