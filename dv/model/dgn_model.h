@@ -151,6 +151,7 @@ class LockModel {
   // Loss-of-lock flag for CH_STATUS and the count of declarations
   virtual bool lol_flag(int) const { return false; }
   uint64_t lol_declared = 0;
+  uint64_t searches = 0;               // full windows tested for secondary sync
 };
 
 class LoopModel {
@@ -401,6 +402,8 @@ class Model {
   uint64_t tick_phase_ = 0;
   uint64_t tick_next_ = 0;             // input index of the next tick to arrive
   uint16_t tick_next_num_ = 0;
+  bool     marked_valid_ = false;      // a tick was marked since the last enable
+  uint64_t marked_index_ = 0;          // input index of the last marked tick
   std::deque<TickWait> waits_;
 
   std::array<Ring, kRings> ring_;

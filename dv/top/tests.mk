@@ -36,6 +36,7 @@ TOP_CXX_SRC  := $(TOP_ROOT)/dv/top/dgn_tests.cpp \
                 $(TOP_ROOT)/dv/model/dgn_acq_model.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_review.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_ident.cpp
+TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release.cpp
 TOP_CXX_HDR  := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h)
 # Cross-unit and bus assertions and the command queue checker, bound into
 # every top-level build
@@ -233,3 +234,26 @@ $(eval $(call TOP_TEST_RULE,ident,default,ident))
 $(eval $(call TOP_TEST_RULE,ident_min,min,ident))
 $(eval $(call TOP_TEST_RULE,ident_max,max,ident))
 TESTS += top_ident top_ident_min top_ident_max
+
+# Pooled figures at every condition of the sweep, outside make test, with
+# ACC_SWEEP_WINDOWS windows each. 120 windows bring the DLL jitter's standard
+# error to about 4%, so each figure decides against the 25% band.
+ACC_SWEEP_WINDOWS ?= 120
+ACC_SWEEP_POOLED := "4.092 Msps" 4.092e6 0 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 500 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 1000 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 3000 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.092 Msps" 4.092e6 1000 256 1000 $(ACC_SWEEP_WINDOWS) \
+                    "4.1 Msps" 4.1e6 1000 512 1000 $(ACC_SWEEP_WINDOWS) \
+                    "16.368 Msps" 16.368e6 0 512 2000 $(ACC_SWEEP_WINDOWS) \
+                    "16.368 Msps" 16.368e6 3000 512 2000 $(ACC_SWEEP_WINDOWS)
+.PHONY: accuracy-sweep-pooled
+accuracy-sweep-pooled: $(TOP_BUILD)/model/dgn_model_test
+	@$< --sweep $(ACC_SWEEP_POOLED) $(ACC_PROCS) > $(TOP_BUILD)/model/sweep_pooled.log 2>&1; rc=$$?; \
+	  cat $(TOP_BUILD)/model/sweep_pooled.log; grep -q '^PASS' $(TOP_BUILD)/model/sweep_pooled.log && [ $$rc -eq 0 ]
+
+# Tests of the tick latch at STOP, the START rate check and the event queue
+# behind secondary-code searches
+TOP_TESTS_RELEASE := tick_stop_flight start_code_rate evq_search
+$(foreach t,$(TOP_TESTS_RELEASE),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
+TESTS += $(addprefix top_,$(TOP_TESTS_RELEASE))
