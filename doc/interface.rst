@@ -488,6 +488,10 @@ writes get SLVERR and are ignored. Code memory words that an active channel
 reads must not be rewritten, and the codes seen by that channel are
 undefined if they are.
 
+Each lane reads one code memory word every six clocks for the channels it
+runs. START refuses a channel whose memory codes would need more than that,
+as given under START.
+
 Correlation
 ===========
 
@@ -645,7 +649,8 @@ block is not dispatched.
      - START
      - Starts a configured, inactive channel. Increments the session number
        and the update generation, loads the context from words 12 to 20.
-       Refused if a code position lies outside the configured code.
+       Refused if a code position lies outside the configured code or the
+       code rate exceeds the code memory bound.
    * - 3
      - STOP
      - Makes the channel inactive. Records already queued are written.
@@ -665,8 +670,9 @@ CONFIGURE refuse are: STREAM not below STREAMS, L below 5, INTEG of 0 or above
 a secondary length of 0 or above 1,024, an LFSR length of 0 or above 14
 for an LFSR component, and a BOC ratio of 0 with BOC_EN set. START on an
 unconfigured or active channel, START with a code position outside the
-channel's code (see START), STOP on an inactive channel and NCO_WRITE on an
-inactive channel are refused. READBACK is never refused.
+channel's code or a code rate above the code memory bound (see START), STOP
+on an inactive channel and NCO_WRITE on an inactive channel are refused.
+READBACK is never refused.
 
 Command details
 ---------------
@@ -814,6 +820,29 @@ session, generation and context unchanged.
 In single mode the component 1 secondary index and m1 are not checked. They
 are held in the context exactly as written, appear in readback and events,
 and no replica or dump depends on them.
+
+START also refuses a channel with a memory code whose code rate exceeds the
+code memory bound. Let n be the number of memory components (component 0
+with SRC0 = 1, and component 1 with SRC1 = 1 in pair mode), c the code rate
+of word 14 and P the code memory words one component reads per code period,
+counted as ``P = L/64`` when L is a multiple of 64 and ``P = floor(L/64) + 2``
+otherwise. With n of 1 or 2, START is refused when either condition below
+holds.
+
+* ``n * P * c > 30 * L * 2^22``, that is, the channel would read more than
+  30 words in a block of 1,024 samples, with one word counted extra for
+  every period that ends inside a word.
+* ``c >= 31 * 2^27``, a code rate of 31/32 chip per sample or more.
+
+A block takes at least 256 clocks on a lane, in which the lane's code memory
+slot delivers 42 words. The words left over by a channel within the bound
+serve the prefetch of the lane's next channel, so a lane running channels
+within the bound never waits for code memory. The check uses the code rate at
+START only. A later code rate from NCO_WRITE or from the loop processor is not
+checked, and a lane that runs a channel beyond the bound can wait for code
+memory. It never produces wrong chips. For example, a pair of memory codes with
+L = 1,023 is accepted up to 0.881 chip per sample and a pair with L = 64 up
+to 0.937.
 
 The LFSR states of words 19 and 20 are not checked, and a memory component
 ignores them. Bits at and above NA (NB) are ignored. A state that does not

@@ -6,24 +6,35 @@ Lock unit operation
 -------------------
 
 The lock unit keeps the state of every channel in one RAM word and handles
-one request at a time: a channel control broadcast, an event, or a held
-dump whose secondary-code search has ended. For an event the channel's state
-is read, updated and written back, and the event leaves with the lock state
-appended. A control broadcast waiting at the same time as an event is taken
-first, then a held dump, then the event. Nothing is accepted in reset or in
-the first clock after it.
+one request at a time: a channel control broadcast, an event, a deferred
+event, or a held dump whose secondary-code search has ended. For an event the
+channel's state is read, updated and written back, and the event leaves with
+the lock state appended. A control broadcast waiting at the same time as an
+event is taken first, then a held dump, then a deferred event, then the
+event. Nothing is accepted in reset or in the first clock after it.
 
 A pilot dump that fills a sign window of the secondary-code search is held
 in a queue of eight while the search runs in the background, and the unit
 goes on with other requests. The held dump leaves when its search has ended,
 so the outputs of different channels may leave in another order than their
-events came in. The events of one channel keep their order. While a
-channel has a held dump, its next event waits at the head of the event queue,
-and so do START and CONFIGURE broadcasts for it, which requests of other
-channels then pass. At the top level only a tick latch or a data dump of the
-same block can meet this wait, because the channel's next block waits for
-the loop result of the held dump. While the queue of held dumps is full, no
-event is taken.
+events came in. The events of one channel keep their order.
+
+A channel is blocked while it has a held dump or a deferred event. An event
+of a blocked channel that reaches the head of the event queue is not handled
+there. It is moved in one clock into a queue of eight deferred events, and
+the events behind it are then taken. The deferred event at the head of that
+queue is handled once its channel no longer has a held dump. Every event of a
+blocked channel is deferred, so the events of one channel keep their order.
+START and CONFIGURE broadcasts for a blocked channel wait, and requests of
+other channels pass them.
+
+An event waits at the head of the event queue only in two cases. An event of
+a blocked channel waits while the queue of deferred events is full, and any
+other event waits while the queue of held dumps is full. While the queue of
+held dumps is full, no event and no deferred event is handled, but an event
+of a blocked channel can still be deferred. At the top level only a tick
+latch or a data dump of the same block can be deferred behind a held dump,
+because the channel's next block waits for the loop result of the held dump.
 
 Only events whose session equals the channel's session, as set by the last
 START broadcast, change the state. An event of another session leaves the
@@ -441,6 +452,8 @@ table below. Outputs that are not accepted add their waiting time.
      - Clocks
    * - Control broadcast
      - 1
+   * - Event of a blocked channel, moved to the deferred queue
+     - 1
    * - Tick latch, event of another session
      - 3
    * - Data dump, partial pilot dump
@@ -456,5 +469,5 @@ table below. Outputs that are not accepted add their waiting time.
 
 A search runs at most once per 32 signs of a channel, so a channel searches
 at most once per 32 of its dumps. Events of other channels are handled while
-a search runs. Searches of several channels run one after another, so a
+a search runs, and events of the searching channel are deferred. Searches of several channels run one after another, so a
 channel whose window fills while others wait is held until theirs have run.
