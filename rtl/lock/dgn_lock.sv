@@ -43,6 +43,10 @@ module dgn_lock
 );
 
   localparam int ADDR_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int DEFER_CNT_W = $clog2(DEFER_SLOTS + 1);
+  localparam int DEFER_LEVEL_W = $clog2(DEFER_SLOTS + 2);
+
+  typedef logic [DEFER_CNT_W-1:0] count_t;
 
   // A dump that fills a sign window waits here for its search
   typedef struct packed {
@@ -63,6 +67,8 @@ module dgn_lock
   logic                                 tick_valid_r;
   logic                                 sym_valid_r;
   logic      [            CHANNELS-1:0] searching_r;
+  logic      [            CHANNELS-1:0] deferring;
+  logic      [            CHANNELS-1:0] blocked;
   logic      [            CHANNELS-1:0] lol_r;
   logic                                 lol_event_r;
   logic                                 head_started_r;
@@ -103,29 +109,54 @@ module dgn_lock
   logic      [               SEC_W-1:0] search_rotation;
 
   // ---------------------------------------------------------------------------
+  // Deferred events
+  // ---------------------------------------------------------------------------
+  logic                                 defer_push;
+  logic                                 defer_store_room;
+  logic                                 defer_room;
+  logic                                 defer_valid;
+  logic                                 defer_pop;
+  event_t                               defer_head;
+  logic      [       DEFER_LEVEL_W-1:0] defer_count;
+  count_t    [            CHANNELS-1:0] defer_cnt_r;
+
+  // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  // Control broadcasts come first, then a finished search, then events. An
-  // event of a channel whose dump is held waits at the head of the queue, and
-  // so do START and CONFIGURE of that channel, because the held dump still
-  // belongs to the session they end. Other requests pass them meanwhile.
+  // Control broadcasts come first, then a finished search, then a deferred
+  // event, then the head of the event queue. A channel with a held dump or a
+  // deferred event is blocked. Its events go to the deferred queue so that
+  // the events behind them pass, and its START and CONFIGURE wait, because
+  // the held and deferred events still belong to the session they end.
   logic                                 accepting;
   logic                                 chctl_held;
   logic                                 chctl_go;
   logic                                 take_chctl;
   logic                                 take_resume;
+  logic                                 take_deferred;
   logic                                 take_event;
-  logic                                 event_free;
+  logic                                 deferred_ready;
+  logic                                 event_blocked;
+  logic                                 event_turn;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_blocked
+    assign deferring[c] = defer_cnt_r[c] != '0;
+    assign blocked[c]   = searching_r[c] || deferring[c];
+  end
 
   // nothing is accepted in reset or in the first clock after it
   assign accepting = i_rst_n && run_r && (state_r == S_IDLE);
-  assign chctl_held  = searching_r[ADDR_W'(i_chctl.channel)] &&
+  assign chctl_held  = blocked[ADDR_W'(i_chctl.channel)] &&
                        (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
   assign chctl_go = i_chctl_valid && !chctl_held;
-  assign event_free = !searching_r[ADDR_W'(i_ev.channel)] && park_room;
+  assign deferred_ready = defer_valid && !searching_r[ADDR_W'(defer_head.channel)] && park_room;
+  assign event_blocked = blocked[ADDR_W'(i_ev.channel)];
+  assign event_turn = accepting && !chctl_go && !result_valid_r && !deferred_ready && i_ev_valid;
   assign take_chctl = accepting && chctl_go;
   assign take_resume = accepting && !chctl_go && result_valid_r;
-  assign take_event = accepting && !chctl_go && !result_valid_r && i_ev_valid && event_free;
+  assign take_deferred = accepting && !chctl_go && !result_valid_r && deferred_ready;
+  assign take_event = event_turn && !event_blocked && park_room;
+  assign defer_push = event_turn && event_blocked && defer_room;
 
   // ---------------------------------------------------------------------------
   // Channel RAMs
@@ -145,8 +176,9 @@ module dgn_lock
   logic          [ADDR_W-1:0] take_addr;
   logic                       writing;
 
-  assign take_addr = take_resume ? ADDR_W'(park_head.ev.channel) : ADDR_W'(i_ev.channel);
-  assign writing   = (state_r == S_PARK) || (state_r == S_OUT && state_nxt == S_IDLE && match_r);
+  assign take_addr = take_resume ? ADDR_W'(park_head.ev.channel) :
+                     take_deferred ? ADDR_W'(defer_head.channel) : ADDR_W'(i_ev.channel);
+  assign writing = (state_r == S_PARK) || (state_r == S_OUT && state_nxt == S_IDLE && match_r);
 
   always_comb begin
     st_init           = '0;
@@ -154,12 +186,14 @@ module dgn_lock
     st_init.sym.state = SYM_WAIT;
   end
 
-  assign cfg_en = take_event || take_resume || (take_chctl && i_chctl.op == CMD_CONFIGURE);
+  assign cfg_en = take_event || take_resume || take_deferred ||
+                  (take_chctl && i_chctl.op == CMD_CONFIGURE);
   assign cfg_we = take_chctl;
   assign cfg_addr = take_chctl ? ADDR_W'(i_chctl.channel) : take_addr;
   assign cfg_wdata = cfg_from_shadow(i_chctl.shadow);
 
-  assign st_en = take_event || take_resume || (take_chctl && i_chctl.op == CMD_START) || writing;
+  assign st_en = take_event || take_resume || take_deferred ||
+                 (take_chctl && i_chctl.op == CMD_START) || writing;
   assign st_we = (state_r == S_OUT) || (state_r == S_PARK) || take_chctl;
   assign st_addr   = (state_r == S_OUT || state_r == S_PARK) ? ADDR_W'(ev_r.channel) :
                      take_chctl ? ADDR_W'(i_chctl.channel) : take_addr;
@@ -314,6 +348,41 @@ module dgn_lock
   );
 
   // ---------------------------------------------------------------------------
+  // Deferred queue and per-channel counts
+  // ---------------------------------------------------------------------------
+  assign defer_pop = take_deferred;
+
+  // As for the held dumps, room is judged from the count of store and head
+  dgn_fifo #(
+      .WIDTH  ($bits(event_t)),
+      .DEPTH  (DEFER_SLOTS),
+      .OUT_REG(1'b1)
+  ) u_defer (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(defer_push),
+      .o_wr_ready(defer_store_room),
+      .i_wr_data (i_ev),
+      .o_rd_valid(defer_valid),
+      .i_rd_ready(defer_pop),
+      .o_rd_data (defer_head),
+      .o_count   (defer_count)
+  );
+
+  assign defer_room = (defer_count < DEFER_LEVEL_W'(DEFER_SLOTS));
+
+  // a push and a pop never meet in one clock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      defer_cnt_r <= '0;
+    end else if (defer_push) begin
+      defer_cnt_r[ADDR_W'(i_ev.channel)] <= defer_cnt_r[ADDR_W'(i_ev.channel)] + 1'b1;
+    end else if (defer_pop) begin
+      defer_cnt_r[ADDR_W'(defer_head.channel)] <= defer_cnt_r[ADDR_W'(defer_head.channel)] - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Symbol buffer
   // ---------------------------------------------------------------------------
   sym_st_t sym_state;
@@ -368,7 +437,7 @@ module dgn_lock
     state_nxt = state_r;
     case (state_r)
       S_IDLE: begin
-        if (take_event || take_resume) begin
+        if (take_event || take_resume || take_deferred) begin
           state_nxt = S_READ;
         end
       end
@@ -486,7 +555,7 @@ module dgn_lock
           emit_r <= 1'b0;
           if (take_resume) begin
             resume_r <= 1'b1;
-          end else if (take_event) begin
+          end else if (take_event || take_deferred) begin
             resume_r <= 1'b0;
           end
         end
@@ -505,23 +574,40 @@ module dgn_lock
     end
   end
 
-  // request payload and search result
+  // search result flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_found_r <= 1'b0;
+      found_r        <= 1'b0;
+    end else begin
+      if (search_done) begin
+        result_found_r <= search_unique;
+      end
+      if (take_resume) begin
+        found_r <= result_found_r;
+      end else if (take_deferred || take_event) begin
+        found_r <= 1'b0;
+      end
+    end
+  end
+
+  // request payload and search rotation
   always_ff @(posedge i_clk) begin
     if (search_done) begin
-      result_found_r <= search_unique;
-      result_rot_r   <= search_rotation;
+      result_rot_r <= search_rotation;
     end
 
     case (state_r)
       S_IDLE: begin
         if (take_resume) begin
-          ev_r    <= park_head.ev;
-          found_r <= result_found_r;
-          rot_r   <= result_rot_r;
+          ev_r  <= park_head.ev;
+          rot_r <= result_rot_r;
+        end else if (take_deferred) begin
+          ev_r  <= defer_head;
+          rot_r <= '0;
         end else if (take_event) begin
-          ev_r    <= i_ev;
-          found_r <= 1'b0;
-          rot_r   <= '0;
+          ev_r  <= i_ev;
+          rot_r <= '0;
         end
       end
 
@@ -587,7 +673,7 @@ module dgn_lock
     end
   end
 
-  assign o_ev_ready    = take_event;
+  assign o_ev_ready    = take_event || defer_push;
   assign o_chctl_ready = accepting && !chctl_held;
   assign o_dump_valid  = dump_valid_r;
   assign o_dump        = dump_r;
@@ -602,6 +688,14 @@ module dgn_lock
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  function automatic int deferred_total(input count_t [CHANNELS-1:0] counts);
+    int total = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      total += int'(counts[c]);
+    end
+    return total;
+  endfunction
+
   a_dump_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_dump_valid && !i_dump_ready |=> o_dump_valid && $stable(
@@ -633,8 +727,11 @@ module dgn_lock
                    park_push |-> park_room && park_store_room);
 
   a_park_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   park_count == ($clog2(PARK_SLOTS + 2))'($countones(searching_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_count == ($clog2(
+      PARK_SLOTS + 2
+  ))'($countones(
+      searching_r
+  )));
 
   a_resume_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -646,6 +743,31 @@ module dgn_lock
   a_park_one_per_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    park_push |-> !searching_r[ADDR_W'(ev_r.channel)]);
+
+  a_defer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_push |-> defer_store_room);
+
+  a_defer_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(defer_count) == deferred_total(
+      defer_cnt_r
+  ));
+
+  a_defer_head_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   defer_valid |-> deferring[ADDR_W'(defer_head.channel)]);
+
+  a_event_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_event |-> !blocked[ADDR_W'(i_ev.channel)]);
+
+  a_deferred_unheld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_deferred |-> !searching_r[ADDR_W'(defer_head.channel)]);
+
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {take_chctl, take_resume, take_deferred, take_event, defer_push}
+  ));
 
   a_sync_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

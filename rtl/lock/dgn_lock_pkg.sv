@@ -25,6 +25,7 @@ package dgn_lock_pkg;
   localparam int CN0_DB_GAIN = 197283;  // round(65536 * 10 * log10(2))
   localparam int LOW_W = 8;  // loss-of-lock runs, saturating
   localparam int PARK_SLOTS = 8;  // dumps held for their secondary search
+  localparam int DEFER_SLOTS = 8;  // events of blocked channels
 
   // Shadow words of the lock unit
   localparam int SH_LOCK_PLI = 28;
@@ -201,8 +202,7 @@ package dgn_lock_pkg;
   // ---------------------------------------------------------------------------
   // Run of dumps: cleared by a dump that breaks it, saturating
   // ---------------------------------------------------------------------------
-  function automatic logic [LOW_W-1:0] run_step(input logic [LOW_W-1:0] count,
-                                                input logic broken);
+  function automatic logic [LOW_W-1:0] run_step(input logic [LOW_W-1:0] count, input logic broken);
     if (broken) begin
       return '0;
     end

@@ -12,6 +12,7 @@ module tb_lock #(
   import tb_lock_model_pkg::*;
 
   localparam int HELD_MAX = 8;
+  localparam int DEFER_MAX = 8;
   localparam longint SAMPLES_PER_MS = 4092;
   localparam real PI = 3.14159265358979;
 
@@ -912,6 +913,104 @@ module tb_lock #(
              held_most);
   endtask
 
+  // Offers an event for up to limit clocks and reports whether it was taken.
+  // An event not taken in time is then offered with the code memory running.
+  task automatic offer_event(input event_t e, input int limit, output bit taken_in_time,
+                             output int waited);
+    @(posedge clk);
+    ev       <= e;
+    ev_valid <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!ev_ready && waited < limit);
+    taken_in_time = ev_ready;
+    if (!taken_in_time) begin
+      cm_stall = 1'b0;
+      while (!ev_ready) @(posedge clk);
+    end
+    ev_valid <= 1'b0;
+    expect_outputs(e);
+  endtask
+
+  // Channel 0 has a dump held for a search that cannot end while the code
+  // memory grants no slot. Its tick and data dump are deferred, and the dumps
+  // and ticks of channels 1 and 2 behind them leave meanwhile. The ninth
+  // event of channel 0 finds the deferred queue full and waits at the input
+  // until the search ends. Channel 0's outputs must then leave in order.
+  task automatic test_defer();
+    signal sg[3];
+    bit    in_time;
+    int    waited;
+    int    passed = 0;
+    gap_max = 0;
+    ready_percent = 100;
+    for (int c = 0; c < 3; c++) begin
+      shadow_t sh;
+      sg[c] = new(c, 170 + c);
+      if (c == 0) begin
+        sg[c].sec_len = 100;
+        sg[c].code = new[100];
+        foreach (sg[c].code[i]) sg[c].code[i] = 1'($urandom_range(1));
+        sg[c].true_offset = 37;
+        sg[c].sigma = 200.0;
+        load_code(7000, sg[c].code);
+        sh = settings(0, 7000, 100, 13107, 3, 4, 2, 7680, 4, 0, 2, 0, 0, 0);
+      end else begin
+        sg[c].sigma = 800.0;
+        sh = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 0, 0, 0, 0);
+      end
+      send_chctl(CMD_CONFIGURE, c, 0, sh);
+      send_chctl(CMD_START, c, sg[c].session, sh);
+    end
+
+    cm_stall = 1'b1;
+    for (int k = 0; k < dgn_lock_pkg::WINDOW; k++) send_event(sg[0].next_dump(EV_DUMP));
+    repeat (100) @(posedge clk);
+    check(u_dut.searching_r[0], "channel 0 has its window-filling dump held");
+
+    offer_event(make_event(EV_TICK, 0, sg[0].session, sg[0].sidx, 0, 0, 0), 50, in_time, waited);
+    check(in_time, $sformatf("tick of the held channel waited %0d clocks at the input", waited));
+    for (int k = 0; k < 2 && in_time; k++) begin
+      send_event(make_event(EV_DATA_DUMP, 0, sg[0].session, sg[0].sidx, 1, 0, 0));
+    end
+
+    // the other channels pass while the search cannot end
+    for (int k = 0; k < 40 && in_time; k++) begin
+      send_event(sg[1 + k % 2].next_dump(EV_DUMP));
+      if (k % 8 == 0) send_event(make_event(EV_TICK, 2, sg[2].session, sg[2].sidx, 0, 0, 0));
+    end
+    for (int k = 0; k < 400 && in_time; k++) begin
+      if (exp_dump[1].size() + exp_dump[2].size() + exp_tick[2].size() == 0) break;
+      @(posedge clk);
+    end
+    passed = 40 - exp_dump[1].size() - exp_dump[2].size();
+    check(in_time && u_dut.searching_r[0] && passed == 40,
+          $sformatf("%0d of 40 dumps of other channels left while channel 0 was held", passed));
+
+    // five more deferred events fill the queue, the ninth waits
+    for (int k = 0; k < DEFER_MAX - 3 && in_time; k++) begin
+      send_event(make_event(EV_TICK, 0, sg[0].session, sg[0].sidx, 0, 0, 0));
+    end
+    if (in_time) begin
+      fork
+        begin
+          repeat (300) @(posedge clk);
+          cm_stall = 1'b0;
+        end
+      join_none
+      offer_event(sg[0].next_dump(EV_DUMP), 200, in_time, waited);
+      check(!in_time, $sformatf("event taken after %0d clocks with the deferred queue full",
+                                waited));
+    end
+    cm_stall = 1'b0;
+    drain();
+    check(!u_dut.searching_r[0], "the held dump left");
+    check(last_lock[0].sec_sync, "channel 0 found its secondary code phase");
+    $display("defer: %0d dumps of other channels passed the held channel", passed);
+  endtask
+
   // A correction whose loop result is lost to an NCO write is carried again by
   // the first dump of the new generation, and confirmed by the dump after it
   task automatic test_regen(input int mode);
@@ -1142,6 +1241,7 @@ module tb_lock #(
       "lol":     test_lol();
       "reset":   test_reset();
       "held_full": test_held_full();
+      "defer":   test_defer();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
     check(held_most <= HELD_MAX, $sformatf("%0d dumps held at most, the queue holds eight",

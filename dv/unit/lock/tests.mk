@@ -22,6 +22,7 @@ $(eval $(call verilator_run,lock_regen,lock,312,+TEST=regen))
 $(eval $(call verilator_run,lock_lol,lock,313,+TEST=lol))
 $(eval $(call verilator_run,lock_secsync_index,lock,314,+TEST=secsync_index))
 $(eval $(call verilator_run,lock_recount,lock,315,+TEST=recount))
+$(eval $(call verilator_run,lock_defer,lock,317,+TEST=defer))
 
 $(eval $(call verilator_build,lock_ch16,tb_lock,$(LOCK_SOURCES),-GCHANNELS=16))
 $(eval $(call verilator_run,lock_held_full,lock_ch16,316,+TEST=held_full))
