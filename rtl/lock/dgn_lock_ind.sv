@@ -148,20 +148,55 @@ module dgn_lock_ind
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
+  // request flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cn0_go_r    <= 1'b0;
+      lol_r       <= 1'b0;
+      one_r       <= 1'b0;
+      sign_r      <= 1'b0;
+      freq_good_r <= 1'b0;
+    end else begin
+      case (i_step)
+        S_READ: begin
+          cn0_go_r <= 1'b0;
+          lol_r    <= 1'b0;
+        end
+
+        S_SCALE: begin
+          sign_r <= i_ev.sums[TAP_P].i[31];
+          one_r  <= (i_ev.periods == INTEG_W'(1));
+        end
+
+        S_FILT2: begin
+          freq_good_r <= cross_scaled < 39'(abs_dot_r);
+        end
+
+        S_THR1: begin
+          cn0_go_r <= restart_window ? (window_size == WIN_W'(1)) :
+              (st_r.win_count + 1'b1 == window_size);
+        end
+
+        S_THR2: begin
+          lol_r <= armed_next && (i_cfg.lol_count != '0) &&
+              (pli_low_next >= i_cfg.lol_count || freq_low_next >= i_cfg.lol_count);
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     case (i_step)
       S_READ: begin
-        st_r     <= i_state;
-        cn0_go_r <= 1'b0;
-        lol_r    <= 1'b0;
+        st_r <= i_state;
       end
 
       // scaled prompt and closing index
       S_SCALE: begin
         scaled_i_r <= scale_prompt(i_ev.sums[TAP_P].i, i_cfg.prompt_shift);
         scaled_q_r <= scale_prompt(i_ev.sums[TAP_P].q, i_cfg.prompt_shift);
-        sign_r     <= i_ev.sums[TAP_P].i[31];
-        one_r      <= (i_ev.periods == INTEG_W'(1));
         closing_r  <= (i_ev.sec_idx[0] == '0) ? last_index : i_ev.sec_idx[0] - 1'b1;
       end
 
@@ -195,10 +230,9 @@ module dgn_lock_ind
 
       // filters, frequency test, cycle slip
       S_FILT2: begin
-        st_r.fd     <= POWER_W'(fd_next);
-        st_r.fp     <= POWER_W'(fp_next);
-        freq_good_r <= cross_scaled < 39'(abs_dot_r);
-        power_sq_r  <= {part_high_r, 32'd0} + {15'd0, part_mid_r, 17'd0} + {32'd0, part_low_r};
+        st_r.fd    <= POWER_W'(fd_next);
+        st_r.fp    <= POWER_W'(fp_next);
+        power_sq_r <= {part_high_r, 32'd0} + {15'd0, part_mid_r, 17'd0} + {32'd0, part_low_r};
         if (st_r.have_prev && st_r.pll_lock && abs_cross_r > abs_dot_r) begin
           st_r.cycle_slip <= 1'b1;
         end
@@ -213,12 +247,10 @@ module dgn_lock_ind
           st_r.s4          <= S4_W'(power_sq_r);
           st_r.win_count   <= WIN_W'(1);
           st_r.win_periods <= i_ev.periods;
-          cn0_go_r         <= (window_size == WIN_W'(1));
         end else begin
           st_r.s2        <= st_r.s2 + S2_W'(nbp_r);
           st_r.s4        <= st_r.s4 + S4_W'(power_sq_r);
           st_r.win_count <= st_r.win_count + 1'b1;
-          cn0_go_r       <= (st_r.win_count + 1'b1 == window_size);
         end
       end
 
@@ -238,8 +270,6 @@ module dgn_lock_ind
         st_r.pli_low <= pli_low_next;
         st_r.freq_low <= freq_low_next;
         st_r.armed <= armed_next;
-        lol_r          <= armed_next && (i_cfg.lol_count != '0) &&
-            (pli_low_next >= i_cfg.lol_count || freq_low_next >= i_cfg.lol_count);
         st_r.have_prev <= 1'b1;
         st_r.prev_one <= one_r;
         st_r.prev_i <= scaled_i_r;

@@ -93,10 +93,18 @@ module dgn_lock_sym
   logic    [SKIP_W-1:0] true_index_r;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_r  <= 1'b0;
+      align_r <= 1'b0;
+    end else if (i_start) begin
+      emit_r  <= emit;
+      align_r <= align;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_start) begin
       first_r      <= first;
-      emit_r       <= emit;
-      align_r      <= align;
       true_index_r <= true_index;
     end
   end

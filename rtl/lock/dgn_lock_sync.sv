@@ -76,99 +76,107 @@ module dgn_lock_sync
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
+  // The request flags are reset, and the state copy and correction only
+  // hold in reset.
   always_ff @(posedge i_clk) begin
-    case (i_step)
-      S_READ: begin
-        st_r         <= i_state;
-        sync_valid_r <= 1'b0;
-        delta_r      <= '0;
-        park_r       <= 1'b0;
-      end
-
-      // A correction stays pending until a dump of its own generation shows
-      // that the loop result carrying it reached the channel. A dump of
-      // another generation means it was dropped, so the dump carries it again.
-      S_SCALE: begin
-        if (st_r.pend) begin
-          if (i_ev.gen == st_r.pend_gen) begin
-            st_r.pend <= 1'b0;
-          end else begin
-            st_r.pend_gen <= i_ev.gen;
-            sync_valid_r  <= 1'b1;
-            delta_r       <= st_r.pend_delta;
-          end
-        end
-      end
-
-      // histogram and sign window
-      S_ADD: begin
-        bin_hit_r <= 1'b0;
-        if (i_cfg.sync_mode == SYNC_BIT && !st_r.bit_sync && sign_change) begin
-          st_r.hist <= hist_step;
-          bin_hit_r <= 1'b1;
+    if (!i_rst_n) begin
+      sync_valid_r <= 1'b0;
+      park_r       <= 1'b0;
+      bin_hit_r    <= 1'b0;
+    end else begin
+      case (i_step)
+        S_READ: begin
+          st_r         <= i_state;
+          sync_valid_r <= 1'b0;
+          delta_r      <= '0;
+          park_r       <= 1'b0;
         end
 
-        if (i_cfg.sync_mode == SYNC_SEC && !st_r.sec_sync) begin
-          if (!i_one) begin
-            st_r.sign_count <= '0;
-          end else begin
-            st_r.sign_bits <= {i_sign, st_r.sign_bits[WINDOW-1:1]};
-            st_r.sign_last <= i_closing;
-            if (st_r.sign_count == '0 || i_closing != sign_next) begin
-              st_r.sign_count <= WINDOW_CW'(1);
-              st_r.sign_first <= i_closing;
+        // A correction stays pending until a dump of its own generation shows
+        // that the loop result carrying it reached the channel. A dump of
+        // another generation means it was dropped, so the dump carries it again.
+        S_SCALE: begin
+          if (st_r.pend) begin
+            if (i_ev.gen == st_r.pend_gen) begin
+              st_r.pend <= 1'b0;
             end else begin
-              st_r.sign_count <= st_r.sign_count + 1'b1;
-              park_r          <= (st_r.sign_count == WINDOW_CW'(WINDOW - 1));
+              st_r.pend_gen <= i_ev.gen;
+              sync_valid_r  <= 1'b1;
+              delta_r       <= st_r.pend_delta;
             end
           end
         end
-      end
 
-      S_FILT1: begin
-        other_max_r <= other_max;
-      end
+        // histogram and sign window
+        S_ADD: begin
+          bin_hit_r <= 1'b0;
+          if (i_cfg.sync_mode == SYNC_BIT && !st_r.bit_sync && sign_change) begin
+            st_r.hist <= hist_step;
+            bin_hit_r <= 1'b1;
+          end
 
-      // bit sync
-      S_FILT2: begin
-        if (bin_hit_r && hit_count >= i_cfg.bs_count && (BIN_W + 1)'(hit_count) >= lead_need) begin
-          st_r.bit_sync   <= 1'b1;
-          st_r.pend       <= 1'b1;
-          st_r.pend_gen   <= i_ev.gen;
-          st_r.pend_delta <= (i_closing == '0) ? '0 : SEC_W'(i_cfg.sec_len - SECLEN_W'(i_closing));
-          sync_valid_r    <= 1'b1;
-          delta_r         <= (i_closing == '0) ? '0 : SEC_W'(i_cfg.sec_len - SECLEN_W'(i_closing));
+          if (i_cfg.sync_mode == SYNC_SEC && !st_r.sec_sync) begin
+            if (!i_one) begin
+              st_r.sign_count <= '0;
+            end else begin
+              st_r.sign_bits <= {i_sign, st_r.sign_bits[WINDOW-1:1]};
+              st_r.sign_last <= i_closing;
+              if (st_r.sign_count == '0 || i_closing != sign_next) begin
+                st_r.sign_count <= WINDOW_CW'(1);
+                st_r.sign_first <= i_closing;
+              end else begin
+                st_r.sign_count <= st_r.sign_count + 1'b1;
+                park_r          <= (st_r.sign_count == WINDOW_CW'(WINDOW - 1));
+              end
+            end
+          end
         end
-      end
 
-      // loss of lock: sync is found again from an empty histogram and window
-      S_LOL: begin
-        if (i_lol) begin
-          st_r.bit_sync   <= 1'b0;
-          st_r.sec_sync   <= 1'b0;
-          st_r.hist       <= '0;
+        S_FILT1: begin
+          other_max_r <= other_max;
+        end
+
+        // bit sync
+        S_FILT2: begin
+          if (bin_hit_r && hit_count >= i_cfg.bs_count && (BIN_W + 1)'(hit_count) >= lead_need) begin
+            st_r.bit_sync <= 1'b1;
+            st_r.pend <= 1'b1;
+            st_r.pend_gen <= i_ev.gen;
+            st_r.pend_delta <= (i_closing == '0) ? '0 : SEC_W'(i_cfg.sec_len - SECLEN_W'(i_closing));
+            sync_valid_r <= 1'b1;
+            delta_r <= (i_closing == '0) ? '0 : SEC_W'(i_cfg.sec_len - SECLEN_W'(i_closing));
+          end
+        end
+
+        // loss of lock: sync is found again from an empty histogram and window
+        S_LOL: begin
+          if (i_lol) begin
+            st_r.bit_sync   <= 1'b0;
+            st_r.sec_sync   <= 1'b0;
+            st_r.hist       <= '0;
+            st_r.sign_count <= '0;
+            st_r.pend       <= 1'b0;
+            sync_valid_r    <= 1'b0;
+            park_r          <= 1'b0;
+          end
+        end
+
+        // result of the search of a held dump, whose window starts again
+        S_RESUME: begin
           st_r.sign_count <= '0;
-          st_r.pend       <= 1'b0;
-          sync_valid_r    <= 1'b0;
-          park_r          <= 1'b0;
+          if (i_found) begin
+            st_r.sec_sync   <= 1'b1;
+            st_r.pend       <= 1'b1;
+            st_r.pend_gen   <= i_ev.gen;
+            st_r.pend_delta <= i_rotation;
+            sync_valid_r    <= 1'b1;
+            delta_r         <= i_rotation;
+          end
         end
-      end
 
-      // result of the search of a held dump, whose window starts again
-      S_RESUME: begin
-        st_r.sign_count <= '0;
-        if (i_found) begin
-          st_r.sec_sync   <= 1'b1;
-          st_r.pend       <= 1'b1;
-          st_r.pend_gen   <= i_ev.gen;
-          st_r.pend_delta <= i_rotation;
-          sync_valid_r    <= 1'b1;
-          delta_r         <= i_rotation;
-        end
-      end
-
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
   end
 
   assign o_sync_valid = sync_valid_r;

@@ -270,59 +270,64 @@ module dgn_loop_coef
   // Stage and coefficients
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    case (i_seq)
-      SQ_IDLE: begin
-        if (i_start) begin
-          stage_r      <= i_state.stage;
-          updates_r    <= i_state.updates;
-          coef_valid_r <= i_state.coef_valid;
-          coef_r       <= i_state.coef;
-        end
-      end
-
-      SQ_CHECK: begin
-        if (!coef_valid_r && i_write) begin
-          coef_r       <= '0;
-          coef_valid_r <= 1'b1;
-        end
-      end
-
-      SQ_COEF_X3: begin
-        n_r <= i_mres[15][31:0];
-      end
-
-      SQ_COEF_WAIT: begin
-        if (!i_div_busy) begin
-          case (i_idx[2:0])
-            3'd0:    coef_r.kp1 <= (cx_now == '0) ? '0 : i_div_q;
-            3'd1:    coef_r.kp2 <= (cx_now == '0) ? '0 : i_div_q;
-            3'd2:    coef_r.kp3 <= (cx_now == '0) ? '0 : i_div_q;
-            3'd3:    coef_r.kf1 <= (cx_now == '0) ? '0 : i_div_q;
-            3'd4:    coef_r.kf2 <= (cx_now == '0) ? '0 : i_div_q;
-            3'd5:    coef_r.kd1 <= (cx_now == '0) ? '0 : i_div_q;
-            default: coef_r.kd2 <= (cx_now == '0) ? '0 : i_div_q;
-          endcase
-        end
-      end
-
-      SQ_STAGE: begin
-        if (fall_back) begin
-          stage_r      <= STAGE_PULL;
-          updates_r    <= '0;
-          coef_valid_r <= 1'b0;
-        end else if (i_update) begin
-          updates_r <= updates_inc;
-          if (stage_move) begin
-            stage_r      <= stage_new;
-            updates_r    <= '0;
-            coef_valid_r <= 1'b0;
+    if (!i_rst_n) begin
+      stage_r      <= STAGE_FLL;
+      coef_valid_r <= 1'b0;
+    end else begin
+      case (i_seq)
+        SQ_IDLE: begin
+          if (i_start) begin
+            stage_r      <= i_state.stage;
+            updates_r    <= i_state.updates;
+            coef_valid_r <= i_state.coef_valid;
+            coef_r       <= i_state.coef;
           end
         end
-      end
 
-      default: begin
-      end
-    endcase
+        SQ_CHECK: begin
+          if (!coef_valid_r && i_write) begin
+            coef_r       <= '0;
+            coef_valid_r <= 1'b1;
+          end
+        end
+
+        SQ_COEF_X3: begin
+          n_r <= i_mres[15][31:0];
+        end
+
+        SQ_COEF_WAIT: begin
+          if (!i_div_busy) begin
+            case (i_idx[2:0])
+              3'd0:    coef_r.kp1 <= (cx_now == '0) ? '0 : i_div_q;
+              3'd1:    coef_r.kp2 <= (cx_now == '0) ? '0 : i_div_q;
+              3'd2:    coef_r.kp3 <= (cx_now == '0) ? '0 : i_div_q;
+              3'd3:    coef_r.kf1 <= (cx_now == '0) ? '0 : i_div_q;
+              3'd4:    coef_r.kf2 <= (cx_now == '0) ? '0 : i_div_q;
+              3'd5:    coef_r.kd1 <= (cx_now == '0) ? '0 : i_div_q;
+              default: coef_r.kd2 <= (cx_now == '0) ? '0 : i_div_q;
+            endcase
+          end
+        end
+
+        SQ_STAGE: begin
+          if (fall_back) begin
+            stage_r      <= STAGE_PULL;
+            updates_r    <= '0;
+            coef_valid_r <= 1'b0;
+          end else if (i_update) begin
+            updates_r <= updates_inc;
+            if (stage_move) begin
+              stage_r      <= stage_new;
+              updates_r    <= '0;
+              coef_valid_r <= 1'b0;
+            end
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
   end
 
   assign o_stage        = stage_r;
@@ -342,7 +347,9 @@ module dgn_loop_coef
   else $error("coefficient slot index out of range");
   a_stage_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_seq == SQ_STAGE && !fall_back |=> stage_r >= $past(stage_r))
+      i_seq == SQ_STAGE && !fall_back |=> stage_r >= $past(
+      stage_r
+  ))
   else $error("stage moved back without a loss of lock");
   a_fall_back_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -458,125 +458,129 @@ module dgn_loop_core
   // Datapath
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (mac_out_valid) begin
-      mres_r[mac_out_tag] <= mac_out;
-    end
+    if (!i_rst_n) begin
+      half_end_r <= 1'b0;
+    end else begin
+      if (mac_out_valid) begin
+        mres_r[mac_out_tag] <= mac_out;
+      end
 
-    case (seq_r)
-      SQ_IDLE: begin
-        if (i_start) begin
-          dump_r         <= i_dump;
-          cfg_r          <= i_cfg;
-          st_r.session   <= i_state.session;
-          st_r.gen       <= i_state.gen;
-          st_r.acc       <= i_state.acc;
-          st_r.vel       <= i_state.vel;
-          st_r.vel_c     <= i_state.vel_c;
-          st_r.carr_seed <= i_state.carr_seed;
-          st_r.code_seed <= i_state.code_seed;
-          st_r.carr_last <= i_state.carr_last;
-          st_r.code_last <= i_state.code_last;
-          half_r         <= '0;
-          half_end_r     <= i_state.half_skip;
-          emit_r         <= (i_dump.ev.kind == EV_DUMP);
-          write_r        <= accepted && (i_dump.ev.kind == EV_DUMP);
-          upd_r          <= '0;
+      case (seq_r)
+        SQ_IDLE: begin
+          if (i_start) begin
+            dump_r         <= i_dump;
+            cfg_r          <= i_cfg;
+            st_r.session   <= i_state.session;
+            st_r.gen       <= i_state.gen;
+            st_r.acc       <= i_state.acc;
+            st_r.vel       <= i_state.vel;
+            st_r.vel_c     <= i_state.vel_c;
+            st_r.carr_seed <= i_state.carr_seed;
+            st_r.code_seed <= i_state.code_seed;
+            st_r.carr_last <= i_state.carr_last;
+            st_r.code_last <= i_state.code_last;
+            half_r         <= '0;
+            half_end_r     <= i_state.half_skip;
+            emit_r         <= (i_dump.ev.kind == EV_DUMP);
+            write_r        <= accepted && (i_dump.ev.kind == EV_DUMP);
+            upd_r          <= '0;
+          end
         end
-      end
 
-      SQ_CHECK: begin
-        upd_r.channel <= dump_r.ev.channel;
-        upd_r.session <= dump_r.ev.session;
-        upd_r.gen     <= dump_r.ev.gen;
-      end
+        SQ_CHECK: begin
+          upd_r.channel <= dump_r.ev.channel;
+          upd_r.session <= dump_r.ev.session;
+          upd_r.gen     <= dump_r.ev.gen;
+        end
 
-      SQ_BJ_WAIT: begin
-        if (div_done) begin
-          if (div_q > 64'h7FFF_FFFF) begin
-            upd_r.code_step <= jump_up ? 32'h7FFF_FFFF : 32'h8000_0001;
+        SQ_BJ_WAIT: begin
+          if (div_done) begin
+            if (div_q > 64'h7FFF_FFFF) begin
+              upd_r.code_step <= jump_up ? 32'h7FFF_FFFF : 32'h8000_0001;
+            end else begin
+              upd_r.code_step <= jump_up ? div_q[31:0] : -div_q[31:0];
+            end
+          end
+        end
+
+        SQ_FILT_WAIT: begin
+          if (mac_pend_r == '0) begin
+            for (int k = 0; k < 7; k++) begin
+              t_r[k] <= st_t'(mres_r[5+k]);
+            end
+          end
+        end
+
+        SQ_COMB1: begin
+          st_r.acc   <= st_r.acc + t_r[2] + t_r[4];
+          st_r.vel_c <= st_r.vel_c + t_r[6];
+        end
+
+        SQ_COMB2: begin
+          vel_pre_r <= st_r.vel + st_r.acc + t_r[1];
+        end
+
+        SQ_COMB3: begin
+          st_r.vel <= vel_pre_r + t_r[3];
+          t_r[6]   <= st_r.vel_c + t_r[5];
+        end
+
+        SQ_COMB4: begin
+          dc_r <= 32'(round16(st_r.vel + t_r[0]));
+        end
+
+        SQ_AID: begin
+          if (idx_r == '0) begin
+            st_r.carr_last <= st_r.carr_seed + dc_r;
+          end
+        end
+
+        SQ_CODE: begin
+          code_raw_r <= 35'(st_r.code_seed) + 35'(mres_r[12]) + 35'(round16(t_r[6]));
+        end
+
+        SQ_CLAMP: begin
+          if (code_raw_r < clamp_lo) begin
+            st_r.code_last <= clamp_lo[31:0];
+          end else if (code_raw_r > clamp_hi) begin
+            st_r.code_last <= clamp_hi[31:0];
           end else begin
-            upd_r.code_step <= jump_up ? div_q[31:0] : -div_q[31:0];
+            st_r.code_last <= code_raw_r[31:0];
           end
         end
-      end
 
-      SQ_FILT_WAIT: begin
-        if (mac_pend_r == '0) begin
-          for (int k = 0; k < 7; k++) begin
-            t_r[k] <= st_t'(mres_r[5+k]);
+        // half-cycle step floor(floor(2^31 / NC) / M), zero for a zero divisor
+        SQ_HALF_WAIT: begin
+          if (div_done) half_r <= (cfg_r.nc == '0) ? '0 : div_q[31:0];
+        end
+
+        SQ_HALF_WAIT2: begin
+          if (div_done) half_r <= (cfg_r.integ == '0) ? '0 : div_q[31:0];
+        end
+
+        SQ_SYNC_WAIT: begin
+          if (div_done) begin
+            case (idx_r[1:0])
+              2'd0:    upd_r.sec_delta[0] <= div_r[SEC_W-1:0];
+              2'd1:    upd_r.sec_delta[1] <= cfg_r.pair ? div_r[SEC_W-1:0] : '0;
+              2'd2:    upd_r.integ_delta[0] <= div_r[INTEG_W-1:0];
+              default: upd_r.integ_delta[1] <= cfg_r.pair ? div_r[INTEG_W-1:0] : '0;
+            endcase
           end
         end
-      end
 
-      SQ_COMB1: begin
-        st_r.acc   <= st_r.acc + t_r[2] + t_r[4];
-        st_r.vel_c <= st_r.vel_c + t_r[6];
-      end
-
-      SQ_COMB2: begin
-        vel_pre_r <= st_r.vel + st_r.acc + t_r[1];
-      end
-
-      SQ_COMB3: begin
-        st_r.vel <= vel_pre_r + t_r[3];
-        t_r[6]   <= st_r.vel_c + t_r[5];
-      end
-
-      SQ_COMB4: begin
-        dc_r <= 32'(round16(st_r.vel + t_r[0]));
-      end
-
-      SQ_AID: begin
-        if (idx_r == '0) begin
-          st_r.carr_last <= st_r.carr_seed + dc_r;
+        SQ_STAGE: begin
+          if (write_r && (update || dump_r.lock.sync_valid || jump || half_end_r)) begin
+            upd_r.apply     <= 1'b1;
+            upd_r.carr_rate <= st_r.carr_last + half_r;
+            upd_r.code_rate <= st_r.code_last;
+          end
         end
-      end
 
-      SQ_CODE: begin
-        code_raw_r <= 35'(st_r.code_seed) + 35'(mres_r[12]) + 35'(round16(t_r[6]));
-      end
-
-      SQ_CLAMP: begin
-        if (code_raw_r < clamp_lo) begin
-          st_r.code_last <= clamp_lo[31:0];
-        end else if (code_raw_r > clamp_hi) begin
-          st_r.code_last <= clamp_hi[31:0];
-        end else begin
-          st_r.code_last <= code_raw_r[31:0];
+        default: begin
         end
-      end
-
-      // half-cycle step floor(floor(2^31 / NC) / M), zero for a zero divisor
-      SQ_HALF_WAIT: begin
-        if (div_done) half_r <= (cfg_r.nc == '0) ? '0 : div_q[31:0];
-      end
-
-      SQ_HALF_WAIT2: begin
-        if (div_done) half_r <= (cfg_r.integ == '0) ? '0 : div_q[31:0];
-      end
-
-      SQ_SYNC_WAIT: begin
-        if (div_done) begin
-          case (idx_r[1:0])
-            2'd0:    upd_r.sec_delta[0] <= div_r[SEC_W-1:0];
-            2'd1:    upd_r.sec_delta[1] <= cfg_r.pair ? div_r[SEC_W-1:0] : '0;
-            2'd2:    upd_r.integ_delta[0] <= div_r[INTEG_W-1:0];
-            default: upd_r.integ_delta[1] <= cfg_r.pair ? div_r[INTEG_W-1:0] : '0;
-          endcase
-        end
-      end
-
-      SQ_STAGE: begin
-        if (write_r && (update || dump_r.lock.sync_valid || jump || half_end_r)) begin
-          upd_r.apply     <= 1'b1;
-          upd_r.carr_rate <= st_r.carr_last + half_r;
-          upd_r.code_rate <= st_r.code_last;
-        end
-      end
-
-      default: begin
-      end
-    endcase
+      endcase
+    end
   end
 
   // ---------------------------------------------------------------------------

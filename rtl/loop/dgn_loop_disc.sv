@@ -372,176 +372,183 @@ module dgn_loop_disc
   // Datapath
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    // Result capture
-    if (cord_out_valid) begin
-      if (cord_out_tag == 3'd5) begin
-        ef_r <= cord_angle;
-      end else begin
-        mag_r[cord_out_tag[1:0]] <= cord_mag;
-        if (cord_out_tag == '0) ep_r <= half_skip_r ? '0 : cord_angle;
-      end
-    end
-
-    case (i_seq)
-      SQ_IDLE: begin
-        if (i_start) begin
-          ref_valid_r  <= i_state.ref_valid;
-          ref_i_r      <= i_state.ref_i;
-          ref_q_r      <= i_state.ref_q;
-          wait_align_r <= i_state.wait_align;
-          group_r      <= i_state.group;
-          sums_r       <= i_state.sums;
-          bj_cnt_r     <= i_state.bj_cnt;
-          spow_valid_r <= i_state.spow_valid;
-          spow_ref_r   <= i_state.spow_ref;
-          spow_r       <= i_state.spow;
-          half_check_r <= i_state.half_check;
-          half_skip_r  <= i_state.half_skip;
-          half_r       <= 1'b0;
-          update_r     <= 1'b0;
-          jump_r       <= 1'b0;
-          jump_up_r    <= 1'b0;
-          ef_r         <= '0;
-          ec_r         <= '0;
-        end
-      end
-
-      SQ_GROUP: begin
-        if (i_dump.ev.partial) begin
-          wait_align_r <= 1'b1;
-          ref_valid_r  <= 1'b0;
-          spow_valid_r <= 1'b0;
-          group_r      <= '0;
-          sums_r       <= '0;
-        end else if (!tracking) begin
-          taps_r   <= dump_taps;
-          update_r <= 1'b1;
-        end else if (!wait_align_r) begin
-          if (group_done) begin
-            taps_r   <= group_sum;
-            update_r <= 1'b1;
-            sums_r   <= '0;
-            group_r  <= '0;
-          end else begin
-            sums_r  <= group_sum;
-            group_r <= group_r + 1'b1;
-          end
-        end
-      end
-
-      SQ_ALIGN: begin
-        if (i_div_done && i_div_r == '0) begin
-          wait_align_r <= 1'b0;
-          group_r      <= '0;
-          sums_r       <= '0;
-        end
-      end
-
-      SQ_NORM_SCAN: begin
-        shift_r     <= norm_shift(tap_or);
-        tap_shift_r <= SREF_W'(norm_shift(tap_or));
-      end
-
-      SQ_NORM_SHIFT: begin
-        for (int k = 0; k < 2 * TAP_SUMS; k++) begin
-          norm_r[k] <= NORM_W'(taps_r[k] >>> shift_r);
-        end
-      end
-
-      // half-cycle check on the folded prompt
-      SQ_CORD_ISSUE: begin
-        if (i_idx == '0) half_r <= half_check_r && (norm_r[2*TAP_P] < 0);
-      end
-
-      SQ_FLL_SCAN: begin
-        cross_r <= i_mres[0] - i_mres[1];
-        dot_r   <= i_mres[2] + i_mres[3];
-      end
-
-      SQ_FLL_NORM: begin
-        shift_r <= norm_shift(abs64(cross_r) | abs64(dot_r));
-      end
-
-      // tap powers, bump-jump counter
-      SQ_DLL_PREP: begin
-        pow_e_r <= POW_W'(i_mres[5] + i_mres[6]);
-        pow_l_r <= POW_W'(i_mres[7] + i_mres[8]);
-        pow_p_r <= POW_W'(i_mres[9] + i_mres[10]);
-        pow_n_r <= POW_W'(i_mres[11] + i_mres[12]);
-        if (bj_run) begin
-          bj_cnt_r <= bj_next;
-          if (bj_next == BJ_W'(i_cfg.bj_limit)) begin
-            jump_r    <= 1'b1;
-            jump_up_r <= 1'b1;
-            bj_cnt_r  <= '0;
-          end else if (bj_next == -BJ_W'(i_cfg.bj_limit)) begin
-            jump_r    <= 1'b1;
-            jump_up_r <= 1'b0;
-            bj_cnt_r  <= '0;
-          end
-        end
-      end
-
-      // early-minus-late power, prompt signal power, rescaled estimate
-      SQ_DLL_POW: begin
-        dll_num_r     <= $signed({1'b0, pow_e_r}) - $signed({1'b0, pow_l_r});
-        power_r       <= $signed({1'b0, pow_p_r}) - $signed({1'b0, pow_n_r});
-        spow_scaled_r <= spow_scaled;
-      end
-
-      SQ_DLL_DIFF: begin
-        spow_diff_r <= (SPOW_W + 1)'(power_r) - (SPOW_W + 1)'(spow_scaled_r);
-      end
-
-      SQ_DLL_FILT: begin
-        spow_valid_r <= 1'b1;
-        spow_ref_r   <= tap_shift_r;
-        if (spow_valid_r) begin
-          spow_r <= spow_scaled_r + spow_t'(spow_diff_r >>> SPOW_K);
+    if (!i_rst_n) begin
+      ref_valid_r  <= 1'b0;
+      wait_align_r <= 1'b0;
+      spow_valid_r <= 1'b0;
+      half_skip_r  <= 1'b0;
+    end else begin
+      // Result capture
+      if (cord_out_valid) begin
+        if (cord_out_tag == 3'd5) begin
+          ef_r <= cord_angle;
         end else begin
-          spow_r <= spow_t'(power_r);
+          mag_r[cord_out_tag[1:0]] <= cord_mag;
+          if (cord_out_tag == '0) ep_r <= half_skip_r ? '0 : cord_angle;
         end
       end
 
-      SQ_DLL_WAIT: begin
-        if (!i_div_busy && !i_div_start) begin
-          if (!dll_go) begin
-            ec_r <= '0;
-          end else if (dll_num_r < 0) begin
-            ec_r <= -i_div_q;
-          end else begin
-            ec_r <= i_div_q;
+      case (i_seq)
+        SQ_IDLE: begin
+          if (i_start) begin
+            ref_valid_r  <= i_state.ref_valid;
+            ref_i_r      <= i_state.ref_i;
+            ref_q_r      <= i_state.ref_q;
+            wait_align_r <= i_state.wait_align;
+            group_r      <= i_state.group;
+            sums_r       <= i_state.sums;
+            bj_cnt_r     <= i_state.bj_cnt;
+            spow_valid_r <= i_state.spow_valid;
+            spow_ref_r   <= i_state.spow_ref;
+            spow_r       <= i_state.spow;
+            half_check_r <= i_state.half_check;
+            half_skip_r  <= i_state.half_skip;
+            half_r       <= 1'b0;
+            update_r     <= 1'b0;
+            jump_r       <= 1'b0;
+            jump_up_r    <= 1'b0;
+            ef_r         <= '0;
+            ec_r         <= '0;
           end
         end
-      end
 
-      // The prompts of a half-cycle step and of the update after it are no FLL reference
-      SQ_CLAMP: begin
-        ref_valid_r  <= !half_r && !half_skip_r;
-        ref_i_r      <= norm_r[2*TAP_P];
-        ref_q_r      <= norm_r[2*TAP_P+1];
-        half_skip_r  <= half_r;
-        half_check_r <= 1'b0;
-      end
-
-      // Leaving stage 1 for a four-quadrant stage arms the half-cycle check
-      SQ_STAGE: begin
-        if (i_stage_change) begin
-          ref_valid_r <= 1'b0;
-          spow_valid_r <= 1'b0;
-          half_check_r <= (i_stage == STAGE_PULL) && !i_dump.lock.lol_new
-                          && (i_cfg.pair | i_cfg.pilot);
+        SQ_GROUP: begin
+          if (i_dump.ev.partial) begin
+            wait_align_r <= 1'b1;
+            ref_valid_r  <= 1'b0;
+            spow_valid_r <= 1'b0;
+            group_r      <= '0;
+            sums_r       <= '0;
+          end else if (!tracking) begin
+            taps_r   <= dump_taps;
+            update_r <= 1'b1;
+          end else if (!wait_align_r) begin
+            if (group_done) begin
+              taps_r   <= group_sum;
+              update_r <= 1'b1;
+              sums_r   <= '0;
+              group_r  <= '0;
+            end else begin
+              sums_r  <= group_sum;
+              group_r <= group_r + 1'b1;
+            end
+          end
         end
-        if (i_stage_change || i_dump.lock.sync_valid) begin
-          wait_align_r <= 1'b1;
-          group_r      <= '0;
-          sums_r       <= '0;
-        end
-      end
 
-      default: begin
-      end
-    endcase
+        SQ_ALIGN: begin
+          if (i_div_done && i_div_r == '0) begin
+            wait_align_r <= 1'b0;
+            group_r      <= '0;
+            sums_r       <= '0;
+          end
+        end
+
+        SQ_NORM_SCAN: begin
+          shift_r     <= norm_shift(tap_or);
+          tap_shift_r <= SREF_W'(norm_shift(tap_or));
+        end
+
+        SQ_NORM_SHIFT: begin
+          for (int k = 0; k < 2 * TAP_SUMS; k++) begin
+            norm_r[k] <= NORM_W'(taps_r[k] >>> shift_r);
+          end
+        end
+
+        // half-cycle check on the folded prompt
+        SQ_CORD_ISSUE: begin
+          if (i_idx == '0) half_r <= half_check_r && (norm_r[2*TAP_P] < 0);
+        end
+
+        SQ_FLL_SCAN: begin
+          cross_r <= i_mres[0] - i_mres[1];
+          dot_r   <= i_mres[2] + i_mres[3];
+        end
+
+        SQ_FLL_NORM: begin
+          shift_r <= norm_shift(abs64(cross_r) | abs64(dot_r));
+        end
+
+        // tap powers, bump-jump counter
+        SQ_DLL_PREP: begin
+          pow_e_r <= POW_W'(i_mres[5] + i_mres[6]);
+          pow_l_r <= POW_W'(i_mres[7] + i_mres[8]);
+          pow_p_r <= POW_W'(i_mres[9] + i_mres[10]);
+          pow_n_r <= POW_W'(i_mres[11] + i_mres[12]);
+          if (bj_run) begin
+            bj_cnt_r <= bj_next;
+            if (bj_next == BJ_W'(i_cfg.bj_limit)) begin
+              jump_r    <= 1'b1;
+              jump_up_r <= 1'b1;
+              bj_cnt_r  <= '0;
+            end else if (bj_next == -BJ_W'(i_cfg.bj_limit)) begin
+              jump_r    <= 1'b1;
+              jump_up_r <= 1'b0;
+              bj_cnt_r  <= '0;
+            end
+          end
+        end
+
+        // early-minus-late power, prompt signal power, rescaled estimate
+        SQ_DLL_POW: begin
+          dll_num_r     <= $signed({1'b0, pow_e_r}) - $signed({1'b0, pow_l_r});
+          power_r       <= $signed({1'b0, pow_p_r}) - $signed({1'b0, pow_n_r});
+          spow_scaled_r <= spow_scaled;
+        end
+
+        SQ_DLL_DIFF: begin
+          spow_diff_r <= (SPOW_W + 1)'(power_r) - (SPOW_W + 1)'(spow_scaled_r);
+        end
+
+        SQ_DLL_FILT: begin
+          spow_valid_r <= 1'b1;
+          spow_ref_r   <= tap_shift_r;
+          if (spow_valid_r) begin
+            spow_r <= spow_scaled_r + spow_t'(spow_diff_r >>> SPOW_K);
+          end else begin
+            spow_r <= spow_t'(power_r);
+          end
+        end
+
+        SQ_DLL_WAIT: begin
+          if (!i_div_busy && !i_div_start) begin
+            if (!dll_go) begin
+              ec_r <= '0;
+            end else if (dll_num_r < 0) begin
+              ec_r <= -i_div_q;
+            end else begin
+              ec_r <= i_div_q;
+            end
+          end
+        end
+
+        // The prompts of a half-cycle step and of the update after it are no FLL reference
+        SQ_CLAMP: begin
+          ref_valid_r  <= !half_r && !half_skip_r;
+          ref_i_r      <= norm_r[2*TAP_P];
+          ref_q_r      <= norm_r[2*TAP_P+1];
+          half_skip_r  <= half_r;
+          half_check_r <= 1'b0;
+        end
+
+        // Leaving stage 1 for a four-quadrant stage arms the half-cycle check
+        SQ_STAGE: begin
+          if (i_stage_change) begin
+            ref_valid_r <= 1'b0;
+            spow_valid_r <= 1'b0;
+            half_check_r <= (i_stage == STAGE_PULL) && !i_dump.lock.lol_new
+                            && (i_cfg.pair | i_cfg.pilot);
+          end
+          if (i_stage_change || i_dump.lock.sync_valid) begin
+            wait_align_r <= 1'b1;
+            group_r      <= '0;
+            sums_r       <= '0;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
   end
 
   // ---------------------------------------------------------------------------
