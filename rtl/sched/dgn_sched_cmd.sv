@@ -81,6 +81,7 @@ module dgn_sched_cmd
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_CHECK,
     ST_WAIT,
     ST_START_BLOCK,
     ST_START_TICK,
@@ -106,6 +107,10 @@ module dgn_sched_cmd
   stream_t               stream;
   logic                  refuse;
   logic                  start_bad_r;
+  logic    [        1:0] rate_memory_r;
+  logic    [ CHIP_W-1:0] rate_len_r;
+  logic    [       31:0] rate_code_r;
+  logic                  rate_bad_r;
 
   assign in_range = 32'(i_cmd.channel) < CHANNELS;
   assign index    = i_cmd.channel[INDEX_W-1:0];
@@ -124,10 +129,27 @@ module dgn_sched_cmd
     end
   end
 
+  // The code memory bound takes a second stage for its multiply, so a START
+  // spends one clock in ST_CHECK before it reaches ST_WAIT.
+  always_ff @(posedge i_clk) begin
+    rate_memory_r[0] <= i_lengths[index].memory[0];
+    rate_memory_r[1] <= i_lengths[index].memory[1] && i_lengths[index].pair;
+    rate_len_r       <= i_lengths[index].code_len;
+    rate_code_r      <= i_cmd.shadow[SH_CODE_RATE];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_bad_r <= 1'b0;
+    end else begin
+      rate_bad_r <= rate_bad(rate_memory_r, rate_len_r, rate_code_r);
+    end
+  end
+
   always_comb begin
     case (op)
       CMD_CONFIGURE: refuse = i_active[index] || cfg_bad(new_cfg, STREAMS);
-      CMD_START:     refuse = !i_configured[index] || i_active[index] || start_bad_r;
+      CMD_START:     refuse = !i_configured[index] || i_active[index] || start_bad_r || rate_bad_r;
       CMD_STOP:      refuse = !i_active[index];
       CMD_NCO_WRITE: refuse = !i_active[index];
       CMD_READBACK:  refuse = 1'b0;
@@ -146,9 +168,10 @@ module dgn_sched_cmd
     case (state_r)
       ST_IDLE: begin
         if (i_run && i_cmd_valid) begin
-          state_nxt = ST_WAIT;
+          state_nxt = (op == CMD_START) ? ST_CHECK : ST_WAIT;
         end
       end
+      ST_CHECK:       state_nxt = ST_WAIT;
       ST_WAIT: begin
         if (!in_range) begin
           state_nxt = ST_REFUSE;
@@ -166,7 +189,7 @@ module dgn_sched_cmd
         end
       end
       ST_START_BLOCK: state_nxt = ST_START_TICK;
-      ST_START_TICK: state_nxt = ST_CTX_WRITE;
+      ST_START_TICK:  state_nxt = ST_CTX_WRITE;
       ST_CTX_WRITE: begin
         if (i_ctx_gnt) begin
           state_nxt = ST_CHCTL;
@@ -195,8 +218,8 @@ module dgn_sched_cmd
           state_nxt = ST_DONE;
         end
       end
-      ST_DONE: state_nxt = ST_IDLE;
-      default: state_nxt = ST_IDLE;
+      ST_DONE:        state_nxt = ST_IDLE;
+      default:        state_nxt = ST_IDLE;
     endcase
   end
 
@@ -429,12 +452,27 @@ module dgn_sched_cmd
 
   a_start_check_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_WAIT |-> start_bad_r == start_bad(i_cmd.shadow, i_lengths[index]))
+      state_r == ST_WAIT |-> start_bad_r == start_bad(
+      i_cmd.shadow, i_lengths[index]
+  ))
   else $error("dgn_sched_cmd: START range check taken from another head or configuration");
+
+  a_rate_check_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_WAIT && op == CMD_START && in_range |-> rate_bad_r == rate_bad(
+      {i_lengths[index].memory[1] && i_lengths[index].pair, i_lengths[index].memory[0]},
+      i_lengths[index].code_len,
+      i_cmd.shadow[SH_CODE_RATE]
+  ))
+  else $error("dgn_sched_cmd: code memory bound taken from another head or configuration");
+
+  a_check_for_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_CHECK |-> op == CMD_START)
+  else $error("dgn_sched_cmd: a command other than START in the rate check");
 
   a_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != ST_IDLE && state_r != ST_WAIT && in_range |-> !i_in_flight[index])
+      !(state_r inside {ST_IDLE, ST_CHECK, ST_WAIT}) && in_range |-> !i_in_flight[index])
   else $error("dgn_sched_cmd: command applied to a channel in flight");
 `endif
 

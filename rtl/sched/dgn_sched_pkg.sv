@@ -18,11 +18,18 @@ package dgn_sched_pkg;
   localparam int SEC_MAX = 1024;
   localparam int LFSR_MAX = 14;
 
+  // Code memory bound checked at START
+  localparam int RATE_BLOCK_WORDS = 30;  // code memory words one channel may read per block
+  localparam logic [31:0] CODE_RATE_LIMIT = 32'd31 << 27;  // 31/32 chip per sample
+  localparam int PERIOD_WORDS_W = CHIP_W - 5;
+  localparam int RATE_NEED_W = 32 + PERIOD_WORDS_W + 1;
+
   typedef logic signed [OWED_W-1:0] owed_t;
 
   // Per-channel lengths kept beside the pending slot and for START checks
   typedef struct packed {
     logic                     pair;
+    logic [1:0]               memory;
     logic [CHIP_W-1:0]        code_len;
     logic [1:0][SECLEN_W-1:0] sec_len;
     logic [INTEG_W-1:0]       integ;
@@ -102,6 +109,8 @@ package dgn_sched_pkg;
   function automatic lengths_t lengths_of(input ch_cfg_t cfg);
     lengths_t lengths;
     lengths.pair       = cfg.pair;
+    lengths.memory[0]  = cfg.comp[0].src == SRC_MEMORY;
+    lengths.memory[1]  = cfg.comp[1].src == SRC_MEMORY;
     lengths.code_len   = cfg.code_len;
     lengths.sec_len[0] = cfg.comp[0].sec_len;
     lengths.sec_len[1] = cfg.comp[1].sec_len;
@@ -161,6 +170,24 @@ package dgn_sched_pkg;
       bad = bad || (shadow[SH_CODE_POS1][28:24] >= lengths.data_integ);
     end
     return bad;
+  endfunction
+
+  // Words a memory component reads per code period, one more when the period
+  // ends inside a word
+  function automatic logic [PERIOD_WORDS_W-1:0] period_words(input logic [CHIP_W-1:0] len);
+    return PERIOD_WORDS_W'(len >> 6) + ((len[5:0] != '0) ? PERIOD_WORDS_W'(2) : '0);
+  endfunction
+
+  // n * P * c > RATE_BLOCK_WORDS * L * 2^22, or c at or above the limit, with n the
+  // memory components in use
+  function automatic logic rate_bad(input logic [1:0] memory, input logic [CHIP_W-1:0] len,
+                                    input logic [31:0] code_rate);
+    logic [RATE_NEED_W-1:0] need;
+    logic [RATE_NEED_W-1:0] allowed;
+    need    = RATE_NEED_W'(code_rate) * RATE_NEED_W'(period_words(len));
+    need    = (memory == 2'b11) ? need << 1 : need;
+    allowed = RATE_NEED_W'(RATE_BLOCK_WORDS) * RATE_NEED_W'(len) << 22;
+    return (memory != '0) && (need > allowed || code_rate >= CODE_RATE_LIMIT);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -328,12 +328,28 @@ module tb_sched #(
     return s;
   endfunction
 
-  // Start values that respect the channel's lengths
+  // Highest code rate START accepts: n * P * c <= 30 * L * 2^22 and
+  // c < 31 * 2^27 for n memory components of P words per code period
+  function automatic longint rate_max(input ch_cfg_t c);
+    longint length = longint'(c.code_len);
+    longint words = length / 64 + ((length % 64 != 0) ? 2 : 0);
+    longint n = longint'(c.comp[0].src == SRC_MEMORY) +
+                longint'(c.pair && c.comp[1].src == SRC_MEMORY);
+    longint limit = (longint'(31) << 27) - 1;
+    if (n == 0) return 64'hFFFF_FFFF;
+    if ((30 * length * (longint'(1) << 22)) / (n * words) < limit) begin
+      limit = (30 * length * (longint'(1) << 22)) / (n * words);
+    end
+    return limit;
+  endfunction
+
+  // Start values that respect the channel's lengths and code memory bound
   function automatic shadow_t start_words(input ch_cfg_t c, input blk_t block);
     shadow_t s;
     for (int i = 0; i < SHADOW_WORDS; i++) begin
       s[i] = $urandom();
     end
+    s[14] = 32'(longint'(s[14]) % (rate_max(c) + 1));
     s[16] = {6'd0, 10'(rand_range(0, int'(c.comp[0].sec_len) - 1)), 2'd0,
              14'(rand_range(0, int'(c.code_len) - 1))};
     s[17] = {3'd0, 5'(rand_range(0, int'(c.data_integ) - 1)), 3'd0,
@@ -515,7 +531,9 @@ module tb_sched #(
     if (ch >= CHANNELS) return 1'b1;
     case (c.op)
       CMD_CONFIGURE: return m_active[ch] || cfg_refused(c.shadow);
-      CMD_START:     return !m_configured[ch] || m_active[ch] || start_out_of_range(ch, c.shadow);
+      CMD_START:
+      return !m_configured[ch] || m_active[ch] || start_out_of_range(ch, c.shadow) ||
+          longint'(c.shadow[14]) > rate_max(m_cfg[ch]);
       CMD_STOP:      return !m_active[ch];
       CMD_NCO_WRITE: return !m_active[ch];
       CMD_READBACK:  return 1'b0;
@@ -1301,6 +1319,7 @@ module tb_sched #(
     shadow_t s;
     s              = cfg_words(0);
     s[0][2]        = pair;
+    s[0][4:3]      = 2'b00;
     s[1]           = {3'd0, 5'(data_integ), 3'd0, 5'(integ), 2'd0, 14'(length)};
     s[10][26:16]   = 11'(sec0);
     s[11][26:16]   = 11'(sec1);
@@ -1313,6 +1332,24 @@ module tb_sched #(
     s     = start_words(m_cfg[1], '0);
     s[16] = {6'd0, 10'(sec0), 2'd0, 14'(chip)};
     s[17] = {3'd0, 5'(m1), 3'd0, 5'(m0), 6'd0, 10'(sec1)};
+    return s;
+  endfunction
+
+  // Channel with the given memory components, S0 = S1 = 1 and M = D = 1
+  function automatic shadow_t memory_words(input bit pair, input logic [1:0] memory,
+                                           input int length);
+    shadow_t s;
+    s = code_words(pair, length, 1, 1, 1, 1);
+    s[0][4:3] = memory;
+    return s;
+  endfunction
+
+  function automatic shadow_t rate_words(input int c, input longint rate);
+    shadow_t s;
+    s     = start_words(m_cfg[c], '0);
+    s[14] = 32'(rate);
+    s[16] = {6'd0, 10'd0, 2'd0, 14'(int'(m_cfg[c].code_len) - 1)};
+    s[17] = '0;
     return s;
   endfunction
 
@@ -1357,9 +1394,29 @@ module tb_sched #(
     start_expect(0, position_words(0, 20, 0, 0, 0), 1'b1);
     start_expect(0, position_words(1022, 19, 1023, 4, 31), 1'b0);
 
+    // Code memory bound: pairs and single channels of memory codes
+    push(make_cmd(CMD_CONFIGURE, 3, memory_words(1'b1, 2'b11, 1023), 1'b0));
+    push(make_cmd(CMD_CONFIGURE, 4, memory_words(1'b0, 2'b11, 5), 1'b0));
+    push(make_cmd(CMD_CONFIGURE, 5, memory_words(1'b1, 2'b10, 64), 1'b0));
+    push(make_cmd(CMD_CONFIGURE, 6, memory_words(1'b1, 2'b01, 16383), 1'b0));
+    drain_commands(2000);
+    for (int c = 3; c < 7; c++) begin
+      longint limit = rate_max(m_cfg[c]);
+      start_expect(c, rate_words(c, limit + 1), 1'b1);
+      start_expect(c, rate_words(c, 64'hFFFF_FFFF), 1'b1);
+      start_expect(c, rate_words(c, limit), 1'b0);
+    end
+    `CHK(rate_max(m_cfg[3]) == 64'd3785976169 && rate_max(m_cfg[4]) == 64'd314572800,
+         "code memory bounds of the pair of 1,023 chips and the single code of 5 chips")
+
     wait_blocks(0, 3, 100_000);
     wait_blocks(1, 3, 100_000);
     wait_blocks(2, 3, 100_000);
+    for (int c = 3; c < 7; c++) begin
+      wait_in_flight(c, 100_000);
+      push(make_cmd(CMD_STOP, c, '0, 1'b0));
+      drain_commands(20_000);
+    end
     for (int c = 0; c < 3; c++) begin
       wait_in_flight(c, 100_000);
       push(make_cmd(CMD_STOP, c, '0, 1'b0));
