@@ -50,11 +50,11 @@ The features below are built and exercised by the tests in `make test`.
 | Sample ring | 163 blocks of 1,024 samples per stream (160 usable), six-slot bank schedule, lane prefetch, acquisition read slot, overrun check at dispatch and at every read |
 | Code generator | Gold codes from two LFSRs of up to 14 stages, memory codes, secondary codes up to 1,024 chips, sine and cosine BOC, noise tap sequence, data/pilot pairs |
 | Correlator lanes | Four lanes at four samples per clock, 32-bit carrier and code NCOs, 3-bit phase table, six complex taps with two spacings, dumps on any sample, pair-mode data dumps, tick latches, two context sets |
-| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), loop-result interlock, release point shared with acquisition, utilization counters |
+| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), START range and code memory checks, loop-result interlock, release point shared with acquisition, utilization counters |
 | Acquisition input | Job registers and code table of 32 codes, checks with refusal reasons, ring reader with overrun and stop detection, center-frequency mixer, NCO-controlled integrate-and-dump resampler, 8-bit requantizer, 65,536-point snapshot, search and verification blocks in place or captured afresh, streamed capture of blocks larger than the snapshot in groups of up to 3 FFT_MAX / N bins that share each block, with the group reduced when a block is too short for the engine, half-bin premix, half-block split, LFSR and memory-code replicas with BOC |
 | FFT engine | Forward and inverse 4-parallel radix-2^2 pipelines from 1,024 to 8,192 points, full and half scaling per pass, block floating point with one exponent per pass, signal spectra in banks read at any rotation, four-entry code-spectrum cache with least-recently-used replacement, half-block sum and difference passes, search and dwell sequencer |
 | Detector | Cell powers at four per clock, noncoherent accumulation of up to 255 blocks with exponent alignment in one-port banks, half-block maximum, peak, second peak outside a circular exclusion, noise floor, threshold and ratio compare without division, 32-entry candidate queue, three-bin verification dwells with interpolated Doppler, search and verification records |
-| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background, index corrections carried again after an NCO write, symbol records |
+| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background with the events of the searching channel deferred so that other channels pass, index corrections carried again after an NCO write, symbol records |
 | Loop processor | Costas and atan2 PLL, FLL cross-product, early-minus-late power DLL normalized by a noise-corrected prompt power, bump-jump, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages, return to FLL-assisted pull-in on loss of lock |
 | Time base | Receiver ticks, measurement records, epoch markers with missing and excluded masks, 1PPS on the sample clock aligned through the recorded index offset |
 | Host interface | AXI4-Lite registers with an acquisition register window, eight-entry command queue, AXI4 record writer with three rings, producer-index write-back, a drained flag per disabled ring (R_STATUS.IDLE), interrupts |
@@ -256,8 +256,15 @@ also named in `dv/known_issues.txt`.
   (FLL_BW_AID at a quarter of PLL_BW or less). The data-channel loss-of-lock
   tests keep 8 Hz and a loss-of-lock count of 30, and the pilot test
   `top_lol_pilot` uses 2 Hz and a count of 10.
-- A tick or data dump of a channel whose dump waits for a secondary-code
-  search waits at the head of the event queue.
+- An event of a channel with a dump held for its secondary-code search is
+  moved to the lock unit's queue of eight deferred events, so the events of
+  other channels pass it (`make test T=lock_defer`). An event still waits at
+  the head of the event queue while that queue or the queue of held dumps is
+  full, as the lock unit operation section of the specification states. At
+  the top level that needs eight held dumps, or four channels with dumps held
+  at once and a tick latch and a data dump of each deferred. This is a limit
+  of the specification. No top-level run at full load with secondary-code
+  searches was made.
 - Only the time base has a layout that meets every check (`make pnr
   UNIT=timebase`, setup slack 395.9 ps at WC and 502.3 ps at BC, hold
   42.6 ps and 7.3 ps, no DRC violation), and it was run with the port delays
@@ -392,8 +399,18 @@ also named in `dv/known_issues.txt`.
   start period undefined, as the START section of the specification says.
   The top-level model generates every period from A_INIT and B_INIT, so it
   does not reproduce those chips.
-- A lane can stall for code memory when both components are memory codes
-  above about 0.9 chips per sample. It stalls and never produces wrong chips.
+- START refuses a channel whose memory codes would read more code memory
+  words than a lane's slot can spare, or whose code rate is 31/32 chip per
+  sample or more (the code memory bound in the START section of the
+  specification, `make test T=sched_start_checks`). The bound was set from
+  lane unit runs of memory-code pairs and single memory codes of 32 lengths
+  from 5 to 16,383 chips with three to six seeds, in which no lane waited for
+  code memory at the bound after its first two blocks. These runs used a copy
+  of the lane testbench that is not part of the repository. The check uses
+  the code rate at START only, so a rate raised beyond the bound by NCO_WRITE
+  or the loop processor can still make a lane wait for code memory, which
+  never produces wrong chips. LFSR codes were not measured above 31/32 chip per sample, where the
+  generator's short chunk at a period end may also hold a lane.
 - If a channel stops while its tick latch is in flight and the tick's marker
   is already written, the latch is dropped.
 - With blanking enabled, the last 15 instants before a pause in playback
