@@ -2044,3 +2044,59 @@ offered while eight dumps were held.
      - drop-term
      - lock_held_full
      - killed
+
+Deferred event and code memory bound rows
+=========================================
+
+Row m452 was placed by hand on the doubling of the words read by a pair of
+memory codes in the scheduler's code memory bound, and m453 on the term
+that keeps a deferred event of the lock unit waiting while its channel
+still has a held dump. Before the placement, ``scripts/mutants.py reline``
+moved 11 rows. Rows m123 and m451 could not be placed, because their lines
+were reformatted and rewritten, and were placed again by hand: m123 on the
+reformatted line with the same substitution, and m451 on the room term of
+the new event admission.
+
+The table below gives the result of the four rows from one run of
+``make mutants MUTANT_ROWS="m123 m451 m452 m453" JOBS=2`` against the
+unmutated tests of the same checkout.
+
+.. list-table:: Deferred event and code memory bound rows
+   :header-rows: 1
+   :widths: 7 7 30 14 16 10 16
+
+   * - Row
+     - Unit
+     - Line
+     - Operator
+     - Test
+     - Result
+     - First failing check
+   * - m123
+     - lock
+     - dgn_lock_sync.sv, index correction of bit sync
+     - swap-plus-minus
+     - lock_bitsync
+     - killed
+     - testbench check of the dump's lock fields
+   * - m451
+     - lock
+     - dgn_lock.sv, room term of event admission
+     - drop-term
+     - lock_held_full
+     - killed
+     - testbench check of the ninth window-filling dump
+   * - m452
+     - sched
+     - dgn_sched_pkg.sv, doubling for a pair of memory codes
+     - swap-eq-ne
+     - sched_start_checks
+     - killed
+     - testbench check of the refusal of channel 3
+   * - m453
+     - lock
+     - dgn_lock.sv, held term of the deferred event's turn
+     - drop-term
+     - lock_defer
+     - killed
+     - a_deferred_unheld
