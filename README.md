@@ -209,7 +209,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 74.4 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners, worst slack 150.1 ps (lock unit on 5bb4e3f, a path between ports). After their area cut the scheduler has 192.3 ps, with the START range checks, and the sample ring 439.5 ps at WC. The time base, placed and routed, has 395.9 ps of setup slack at WC and 7.3 ps of hold slack at BC, with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, tables in `syn/README.md` |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners, worst slack 125.9 ps (lock unit on 74c3936, a path between ports). After their area cut the scheduler has 175.0 ps, with the START range and code memory checks, and the sample ring 439.5 ps at WC. The time base, placed and routed, has 395.9 ps of setup slack at WC and 7.3 ps of hold slack at BC, with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, tables in `syn/README.md` |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | the acquisition input (215.2 ps at WC), the FFT engine (678,550 cells, 335.2 ps) and the detector (310.5 ps) meet 3,055 ps before placement at both corners. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: lock 97.3% of lines, loop 96.3% of branches, whole RTL 99.2% of lines and 98.9% of branches; 144 of 145 cover points hit, one waived with its reason | `make coverage`, per-unit table in the coverage document |
 
@@ -288,7 +288,7 @@ also named in `dv/known_issues.txt`.
   been laid out, and at the front end's routing memory they are not
   expected to fit a 24 GiB machine. The rows of the synthesis table name
   their commits, and those of the host interface, acquisition input and
-  lock unit predate their latest RTL changes. The whole-design timing
+  loop processor predate their latest RTL changes. The whole-design timing
   (`make synth`) is of 1333d62, and the whole design is far above the size
   at which the flow places and routes whole.
 - A correlator lane is 75,601 cells (`make synth-unit UNIT=lane`), 21% less
@@ -306,11 +306,13 @@ also named in `dv/known_issues.txt`.
   cut, and so did the capacity run `make test.top_capacity` (utilization
   50.2%, 598 s of processor time). The START range checks, which keep the
   code length and pair flag of every channel and select them in the command
-  engine, brought the scheduler to 147,920 cells with 192.3 ps of slack at WC
+  engine, brought the scheduler to 147,920 cells with 192.3 ps of slack at WC,
+  and the code memory bound, with its memory flags per channel and a
+  multiplier in a second stage of the check, to 151,251 cells with 175.0 ps
   (`make synth-unit UNIT=sched`).
 - Mutation testing (`make mutants`, deliberate faults planted in copies of the
-  RTL): the table holds 156 rows. The 143 rows of the unit tests run in CI
-  (`make mutants-ci`), and of those 133 are killed, m015 and m023 are waived
+  RTL): the table holds 158 rows. The 145 rows of the unit tests run in CI
+  (`make mutants-ci`), and of those 135 are killed, m015 and m023 are waived
   as equivalent with their reasons in the table, and m001, m020, m046, m112,
   m114, m131, m132 and m144 are proved equivalent (`make mutants-equiv`,
   not part of CI). Rows m425 and m426 were decided in runs of those rows
@@ -321,7 +323,8 @@ also named in `dv/known_issues.txt`.
   START checks in a run of the scheduler rows, and rows m445 to m447 of the
   cancelled acquisition record in a run of those three rows alone. Rows
   m450 and m451 of the lock unit's queue of held dumps were decided in a run
-  of those two rows. The 13 rows m300 to m312 plant faults for the top-level
+  of those two rows, and m451 again with m123, m452 and m453 after the
+  deferred events and the code memory bound were added. The 13 rows m300 to m312 plant faults for the top-level
   checker and run by hand, and all 13 are killed with the checker's own
   message in the log.
   Rows m302, m305, m306 and m309 were run again after the checker's count

@@ -155,26 +155,30 @@ the same cell count and slack on fe14fef as in its previous run. On 89f188e
 the scheduler was synthesized again, after the START range checks were added
 to its command engine, and on 5bb4e3f the loop processor, after the unused
 addend pipeline of its multiplier was removed, and the lock unit, after its
-counter clamp and resets. Since their rows were measured, the RTL of the
-host interface (AXI4-Lite start logic, R_STATUS.IDLE and the cancelled
-acquisition record), the acquisition input (one reset) and the lock unit
-(the room of the queue of held dumps, one 4-bit compare) has changed, so
-their rows are of the earlier commits named in them and were not measured
-on the current design.
+counter clamp and resets. On 74c3936 the lock unit was synthesized again,
+after its queue of deferred events and the resets of its request flags were
+added, and the scheduler, after the code memory bound was added to its
+START checks. Since their rows were measured, the RTL of the host interface
+(AXI4-Lite start logic, R_STATUS.IDLE and the cancelled acquisition record),
+the acquisition input (one reset) and the loop processor (resets of seven
+request flags) has changed, so their rows are of the earlier commits named
+in them and were not measured on the current design.
 
 | Unit | Cells | Slack WC (ps) | Slack BC (ps) | Commit | Make target |
 |------|------:|--------------:|--------------:|--------|-------------|
 | Correlator lane (one of four) | 75,601 | 401.9 | 508.9 | fe14fef | `make synth-unit UNIT=lane` |
 | Scheduler, before the area cut | 170,848 | 408.9 | 512.9 | c6a59cf | `make synth-unit UNIT=sched` |
 | Scheduler, before the START range checks | 139,156 | 195.6 | 411.2 | 1333d62 | `make synth-unit UNIT=sched` |
-| Scheduler | 147,920 | 192.3 | 407.4 | 89f188e | `make synth-unit UNIT=sched` |
+| Scheduler, before the code memory bound | 147,920 | 192.3 | 407.4 | 89f188e | `make synth-unit UNIT=sched` |
+| Scheduler | 151,251 | 175.0 | 398.9 | 74c3936 | `make synth-unit UNIT=sched` |
 | Sample ring, before the area cut | 108,488 | 966.3 | 1,446.1 | c6a59cf | `make synth-unit UNIT=ring` |
 | Sample ring | 64,103 | 439.5 | 1,260.1 | fe14fef | `make synth-unit UNIT=ring` |
 | Code memory | 1,407 | 1,463.0 | 1,543.1 | fe14fef | `make synth-unit UNIT=codemem` |
 | Event queue | 4,287 | 273.4 | 449.1 | fe14fef | `make synth-unit UNIT=evq` |
 | Front end | 33,705 | 516.4 | 564.4 | 995d58f | `make synth-unit UNIT=fe` |
 | Time base | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
-| Lock unit | 68,443 | 150.1 | 387.4 | 5bb4e3f | `make synth-unit UNIT=lock` |
+| Lock unit, before the deferred events | 68,443 | 150.1 | 387.4 | 5bb4e3f | `make synth-unit UNIT=lock` |
+| Lock unit | 71,162 | 125.9 | 379.3 | 74c3936 | `make synth-unit UNIT=lock` |
 | Loop processor | 83,396 | 559.0 | 585.8 | 5bb4e3f | `make synth-unit UNIT=loop` |
 | Host interface | 45,552 | 369.5 | 493.4 | f54716c | `make synth-unit UNIT=host` |
 | Acquisition input, before the streamed groups | 85,612 | 224.6 | 418.7 | c6a59cf | `make synth-unit UNIT=acq_in` |
@@ -549,14 +553,14 @@ come from synthesis (section 4).
 | Unit | Cells | Slack WC (ps) | Reason |
 |------|------:|--------------:|--------|
 | FFT engine, both pipelines | 678,550 | 335.2 | Too large for the 24 GiB build machine |
-| Scheduler | 147,920 | 192.3 | Too large for the 24 GiB build machine |
+| Scheduler | 151,251 | 175.0 | Too large for the 24 GiB build machine |
 | Detector | 100,909 | 310.5 | Too large for the 24 GiB build machine |
 | Acquisition input | 85,544 | 215.2 | Too large for the 24 GiB build machine |
 | Sample ring | 64,103 | 439.5 | Too large for the 24 GiB build machine |
 | Whole default build (`dgn_top`) | 1,675,047 | 698.0 | Too large for the 24 GiB build machine |
 | Loop processor | 83,396 | 559.0 | Not yet run, must run alone |
 | Correlator lane | 75,601 | 401.9 | Not yet run, must run alone |
-| Lock unit | 68,443 | 150.1 | Not yet run, must run alone |
+| Lock unit | 71,162 | 125.9 | Not yet run, must run alone |
 | Host interface | 45,552 | 369.5 | Stopped in detailed placement |
 
 Detailed routing of the front end's 33,705 cells took 18,891 MiB at its
