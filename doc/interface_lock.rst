@@ -32,9 +32,11 @@ An event waits at the head of the event queue only in two cases. An event of
 a blocked channel waits while the queue of deferred events is full, and any
 other event waits while the queue of held dumps is full. While the queue of
 held dumps is full, no event and no deferred event is handled, but an event
-of a blocked channel can still be deferred. At the top level only a tick
-latch or a data dump of the same block can be deferred behind a held dump,
-because the channel's next block waits for the loop result of the held dump.
+of a blocked channel can still be deferred. At the top level only events of
+the same block can be deferred behind a held dump, because the channel's
+next block waits for the loop result of the held dump. These are a tick
+latch and a data dump, and further pilot dumps when the code period is
+shorter than a block.
 
 Only events whose session equals the channel's session, as set by the last
 START broadcast, change the state. An event of another session leaves the
