@@ -772,6 +772,9 @@ module dgn_lock
   a_sync_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == S_OUT && sync_valid |-> need_dump);
+
+  a_flags_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !found_r && !result_found_r);
 `endif
 
 endmodule

@@ -354,6 +354,10 @@ module dgn_lock_ind
                    i_step == S_THR2 |->
                    (!above || pll_count_next <= i_cfg.lock_count) &&
                    (!freq_good_r || fll_count_next <= i_cfg.lock_count));
+
+  a_flags_reset :
+  assert property (@(posedge i_clk)
+                   !i_rst_n |=> !cn0_go_r && !lol_r && !one_r && !sign_r && !freq_good_r);
 `endif
 
 endmodule

@@ -163,6 +163,9 @@ module dgn_lock_sym
 
   a_align_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && align |-> !emit);
+
+  a_flags_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !emit_r && !align_r);
 `endif
 
 endmodule

@@ -195,6 +195,9 @@ module dgn_lock_sync
   a_park_secondary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_step == S_LOL && park_r |-> i_cfg.sync_mode == SYNC_SEC);
+
+  a_flags_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !sync_valid_r && !park_r && !bin_hit_r);
 `endif
 
 endmodule

@@ -355,6 +355,9 @@ module dgn_loop_coef
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_seq == SQ_STAGE && fall_back |=> stage_r == STAGE_PULL)
   else $error("loss of lock left the channel outside stage 1");
+  a_flags_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> stage_r == STAGE_FLL && !coef_valid_r)
+  else $error("stage and coefficient flag not reset");
 `endif
 
 endmodule

@@ -646,6 +646,9 @@ module dgn_loop_core
       {coef_div != '0, disc_div != '0, result_div != '0}
   ))
   else $error("divider requests overlap in the merge");
+  a_flags_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !half_end_r)
+  else $error("half-cycle end flag not reset");
 `endif
 
 endmodule

@@ -605,6 +605,11 @@ module dgn_loop_disc
       i_seq == SQ_DLL_POW |-> (pow_e_r <= POW_LIM) && (pow_l_r <= POW_LIM) && (pow_p_r <= POW_LIM)
       && (pow_n_r <= POW_LIM))
   else $error("tap power beyond two squares of 2^22");
+
+  a_flags_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !ref_valid_r && !wait_align_r && !spow_valid_r && !half_skip_r)
+  else $error("discriminator flags not reset");
 `endif
 
 endmodule

@@ -262,8 +262,9 @@ also named in `dv/known_issues.txt`.
   the head of the event queue while that queue or the queue of held dumps is
   full, as the lock unit operation section of the specification states. At
   the top level that needs eight held dumps, or four channels with dumps held
-  at once and a tick latch and a data dump of each deferred. This is a limit
-  of the specification. No top-level run at full load with secondary-code
+  at once and a tick latch and a data dump of each deferred, or fewer
+  channels whose code periods are shorter than a block. This is a limit of
+  the specification. No top-level run at full load with secondary-code
   searches was made.
 - Only the time base has a layout that meets every check (`make pnr
   UNIT=timebase`, setup slack 395.9 ps at WC and 502.3 ps at BC, hold
