@@ -28,7 +28,8 @@ blocked channel is deferred, so the events of one channel keep their order.
 START and CONFIGURE broadcasts for a blocked channel wait, and requests of
 other channels pass them.
 
-An event waits at the head of the event queue only in two cases. An event of
+Apart from the time the unit spends on other requests, an event waits at the
+head of the event queue only in two cases. An event of
 a blocked channel waits while the queue of deferred events is full, and any
 other event waits while the queue of held dumps is full. While the queue of
 held dumps is full, no event and no deferred event is handled, but an event
