@@ -410,7 +410,9 @@ also named in `dv/known_issues.txt`.
   lane unit runs of memory-code pairs and single memory codes of 32 lengths
   from 5 to 16,383 chips with three to six seeds, in which no lane waited for
   code memory at the bound after the first 2,000 clocks of the run, where both
-  context sets start empty. These runs used a copy
+  context sets start empty. Just below one chip per sample, single memory
+  codes of 127 to 513 chips made a lane wait 28 to 221 clocks in 40 blocks,
+  which the 31/32 limit excludes. These runs used a copy
   of the lane testbench that is not part of the repository. The check uses
   the code rate at START only, so a rate raised beyond the bound by NCO_WRITE
   or the loop processor can still make a lane wait for code memory, which
