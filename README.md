@@ -408,16 +408,17 @@ also named in `dv/known_issues.txt`.
   sample or more (the code memory bound in the START section of the
   specification, `make test T=sched_start_checks`). The bound was set from
   lane unit runs of memory-code pairs and single memory codes of 32 lengths
-  from 5 to 16,383 chips with three to six seeds, in which no lane waited for
-  code memory at the bound after the first 2,000 clocks of the run, where both
-  context sets start empty. Just below one chip per sample, single memory
-  codes of 127 to 513 chips made a lane wait 28 to 221 clocks in 40 blocks,
-  which the 31/32 limit excludes. These runs used a copy
-  of the lane testbench that is not part of the repository. The check uses
-  the code rate at START only, so a rate raised beyond the bound by NCO_WRITE
-  or the loop processor can still make a lane wait for code memory, which
-  never produces wrong chips. LFSR codes were not measured above 31/32 chip per sample, where the
-  generator's short chunk at a period end may also hold a lane.
+  from 5 to 16,383 chips with three to six seeds, in which no lane waited
+  for code memory at the bound after the first 2,000 clocks of the run,
+  where both context sets start empty. Just below one chip per sample,
+  single memory codes of 127 to 513 chips made a lane wait 28 to 221 clocks
+  in 40 blocks, which the 31/32 limit excludes. These runs used a copy of
+  the lane testbench that is not part of the repository. The check uses the
+  code rate at START only, so a rate raised beyond the bound by NCO_WRITE or
+  the loop processor can still make a lane wait for code memory, which never
+  produces wrong chips. LFSR codes were not measured above 31/32 chip per
+  sample, where the generator's short chunk at a period end may also hold a
+  lane.
 - If a channel stops while its tick latch is in flight and the tick's marker
   is already written, the latch is dropped.
 - With blanking enabled, the last 15 instants before a pause in playback
