@@ -50,11 +50,11 @@ The features below are built and exercised by the tests in `make test`.
 | Sample ring | 163 blocks of 1,024 samples per stream (160 usable), six-slot bank schedule, lane prefetch, acquisition read slot, overrun check at dispatch and at every read |
 | Code generator | Gold codes from two LFSRs of up to 14 stages, memory codes, secondary codes up to 1,024 chips, sine and cosine BOC, noise tap sequence, data/pilot pairs |
 | Correlator lanes | Four lanes at four samples per clock, 32-bit carrier and code NCOs, 3-bit phase table, six complex taps with two spacings, dumps on any sample, pair-mode data dumps, tick latches, two context sets |
-| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), loop-result interlock, release point shared with acquisition, utilization counters |
+| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), START range and code memory checks, loop-result interlock, release point shared with acquisition, utilization counters |
 | Acquisition input | Job registers and code table of 32 codes, checks with refusal reasons, ring reader with overrun and stop detection, center-frequency mixer, NCO-controlled integrate-and-dump resampler, 8-bit requantizer, 65,536-point snapshot, search and verification blocks in place or captured afresh, streamed capture of blocks larger than the snapshot in groups of up to 3 FFT_MAX / N bins that share each block, with the group reduced when a block is too short for the engine, half-bin premix, half-block split, LFSR and memory-code replicas with BOC |
 | FFT engine | Forward and inverse 4-parallel radix-2^2 pipelines from 1,024 to 8,192 points, full and half scaling per pass, block floating point with one exponent per pass, signal spectra in banks read at any rotation, four-entry code-spectrum cache with least-recently-used replacement, half-block sum and difference passes, search and dwell sequencer |
 | Detector | Cell powers at four per clock, noncoherent accumulation of up to 255 blocks with exponent alignment in one-port banks, half-block maximum, peak, second peak outside a circular exclusion, noise floor, threshold and ratio compare without division, 32-entry candidate queue, three-bin verification dwells with interpolated Doppler, search and verification records |
-| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background, index corrections carried again after an NCO write, symbol records |
+| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background with the events of the searching channel deferred so that other channels pass, index corrections carried again after an NCO write, symbol records |
 | Loop processor | Costas and atan2 PLL, FLL cross-product, early-minus-late power DLL normalized by a noise-corrected prompt power, bump-jump, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages, return to FLL-assisted pull-in on loss of lock |
 | Time base | Receiver ticks, measurement records, epoch markers with missing and excluded masks, markers that wait for the latch of a channel stopped while its latch is still in the event queue, 1PPS on the sample clock aligned through the recorded index offset |
 | Host interface | AXI4-Lite registers with an acquisition register window, eight-entry command queue, AXI4 record writer with three rings, producer-index write-back, a drained flag per disabled ring (R_STATUS.IDLE), interrupts |
@@ -210,7 +210,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 74.4 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners, worst slack 150.1 ps (lock unit on 5bb4e3f, a path between ports). After their area cut the scheduler has 192.3 ps, with the START range checks, and the sample ring 439.5 ps at WC. The time base, placed and routed, has 395.9 ps of setup slack at WC and 7.3 ps of hold slack at BC, with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, tables in `syn/README.md` |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners, worst slack 125.9 ps (lock unit on 74c3936, a path between ports). After their area cut the scheduler has 175.0 ps, with the START range and code memory checks, and the sample ring 439.5 ps at WC. The time base, placed and routed, has 395.9 ps of setup slack at WC and 7.3 ps of hold slack at BC, with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, tables in `syn/README.md` |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | the acquisition input (215.2 ps at WC), the FFT engine (678,550 cells, 335.2 ps) and the detector (310.5 ps) meet 3,055 ps before placement at both corners. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: lock 97.3% of lines, loop 96.3% of branches, whole RTL 99.2% of lines and 98.9% of branches; 144 of 145 cover points hit, one waived with its reason | `make coverage`, per-unit table in the coverage document |
 
@@ -294,8 +294,16 @@ also named in `dv/known_issues.txt`.
   (FLL_BW_AID at a quarter of PLL_BW or less). The data-channel loss-of-lock
   tests keep 8 Hz and a loss-of-lock count of 30, and the pilot test
   `top_lol_pilot` uses 2 Hz and a count of 10.
-- A tick or data dump of a channel whose dump waits for a secondary-code
-  search waits at the head of the event queue.
+- An event of a channel with a dump held for its secondary-code search is
+  moved to the lock unit's queue of eight deferred events, so the events of
+  other channels pass it (`make test T=lock_defer`). An event still waits at
+  the head of the event queue while that queue or the queue of held dumps is
+  full, as the lock unit operation section of the specification states. At
+  the top level that needs eight held dumps, or four channels with dumps held
+  at once and a tick latch and a data dump of each deferred, or fewer
+  channels whose code periods are shorter than a block. This is a limit of
+  the specification. No top-level run at full load with secondary-code
+  searches was made.
 - Only the time base has a layout that meets every check (`make pnr
   UNIT=timebase`, setup slack 395.9 ps at WC and 502.3 ps at BC, hold
   42.6 ps and 7.3 ps, no DRC violation), and it was run with the port delays
@@ -321,7 +329,7 @@ also named in `dv/known_issues.txt`.
   been laid out, and at the front end's routing memory they are not
   expected to fit a 24 GiB machine. The rows of the synthesis table name
   their commits, and those of the host interface, acquisition input and
-  lock unit predate their latest RTL changes. The whole-design timing
+  loop processor predate their latest RTL changes. The whole-design timing
   (`make synth`) is of 1333d62, and the whole design is far above the size
   at which the flow places and routes whole.
 - A correlator lane is 75,601 cells (`make synth-unit UNIT=lane`), 21% less
@@ -339,11 +347,13 @@ also named in `dv/known_issues.txt`.
   cut, and so did the capacity run `make test.top_capacity` (utilization
   50.2%, 598 s of processor time). The START range checks, which keep the
   code length and pair flag of every channel and select them in the command
-  engine, brought the scheduler to 147,920 cells with 192.3 ps of slack at WC
+  engine, brought the scheduler to 147,920 cells with 192.3 ps of slack at WC,
+  and the code memory bound, with its memory flags per channel and a
+  multiplier in a second stage of the check, to 151,251 cells with 175.0 ps
   (`make synth-unit UNIT=sched`).
 - Mutation testing (`make mutants`, deliberate faults planted in copies of the
-  RTL): the table holds 156 rows. The 143 rows of the unit tests run in CI
-  (`make mutants-ci`), and of those 133 are killed, m015 and m023 are waived
+  RTL): the table holds 158 rows. The 145 rows of the unit tests run in CI
+  (`make mutants-ci`), and of those 135 are killed, m015 and m023 are waived
   as equivalent with their reasons in the table, and m001, m020, m046, m112,
   m114, m131, m132 and m144 are proved equivalent (`make mutants-equiv`,
   not part of CI). Rows m425 and m426 were decided in runs of those rows
@@ -354,7 +364,8 @@ also named in `dv/known_issues.txt`.
   START checks in a run of the scheduler rows, and rows m445 to m447 of the
   cancelled acquisition record in a run of those three rows alone. Rows
   m450 and m451 of the lock unit's queue of held dumps were decided in a run
-  of those two rows. The 13 rows m300 to m312 plant faults for the top-level
+  of those two rows, and m451 again with m123, m452 and m453 after the
+  deferred events and the code memory bound were added. The 13 rows m300 to m312 plant faults for the top-level
   checker and run by hand, and all 13 are killed with the checker's own
   message in the log.
   Rows m302, m305, m306 and m309 were run again after the checker's count
@@ -432,8 +443,22 @@ also named in `dv/known_issues.txt`.
   start period undefined, as the START section of the specification says.
   The top-level model generates every period from A_INIT and B_INIT, so it
   does not reproduce those chips.
-- A lane can stall for code memory when both components are memory codes
-  above about 0.9 chips per sample. It stalls and never produces wrong chips.
+- START refuses a channel whose memory codes would read more code memory
+  words than a lane's slot can spare, or whose code rate is 31/32 chip per
+  sample or more (the code memory bound in the START section of the
+  specification, `make test T=sched_start_checks`). The bound was set from
+  lane unit runs of memory-code pairs and single memory codes of 32 lengths
+  from 5 to 16,383 chips with three to six seeds, in which no lane waited
+  for code memory at the bound after the first 2,000 clocks of the run,
+  where both context sets start empty. Just below one chip per sample,
+  single memory codes of 127 to 513 chips made a lane wait 28 to 221 clocks
+  in 40 blocks, which the 31/32 limit excludes. These runs used a copy of
+  the lane testbench that is not part of the repository. The check uses the
+  code rate at START only, so a rate raised beyond the bound by NCO_WRITE or
+  the loop processor can still make a lane wait for code memory, which never
+  produces wrong chips. LFSR codes were not measured above 31/32 chip per
+  sample, where the generator's short chunk at a period end may also hold a
+  lane.
 - START takes the channel's next tick from the time base at least two clocks
   before the channel becomes active. A tick that arrives in those clocks is
   latched by the channel, but the channel is not in the tick's set, against
