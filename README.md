@@ -202,7 +202,7 @@ requirement's targets are given beside them unchanged.
 | Capacity | 64 channels at 40.92 Msps for 20 ms, no overrun, utilization under 60% | no overrun, utilization 50.2% (818,400 instants over 6,547,216 clocks), no error record, with the scheduler after its area cut | `make test.top_capacity` (long run, not in `make test`) |
 | Full load (review finding R1) | 16 channel-samples per clock for 20 ms, no overrun | no overrun, utilization 99.9% (1,636,800 instants over 6,547,217 clocks), with the scheduler after its area cut | `make test.top_r1` (long run, not in `make test`) |
 | Lane issue rate | one beat per clock across block swaps | 12,288 beats in 12,288 clocks, 48 blocks of six channels | `make test T=lane_back2back` |
-| Scheduler at full load | no idle lane clock | 100% busy lane clocks over 6,547,200 clocks, 64 channels | `make test T=sched_full_load` |
+| Scheduler at full load | no idle lane clock | 100% busy lane clocks, 2,618,880 of 2,618,880 on four lanes over 654,720 clocks (2 ms), 64 channels | `make test T=sched_full_load` |
 | PLL jitter, 35 dB-Hz, 10 Hz PLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model, pooled: 114.7% (3.975 degrees, standard error 2.0%, bias -0.30 degrees) over 90 windows at 4.092 Msps and 114.8% (3.981 degrees, standard error 2.9%, bias +0.01 degrees) over 60 windows at 16.368 Msps, 1,000 Hz Doppler. Short run: 118.7% over six windows | `make accuracy-pooled`, `make test T=model_accuracy` |
 | DLL jitter, 35 dB-Hz, 1 Hz DLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model, pooled: 143.0% (0.0230 chip, standard error 4.7%, bias -0.0029 chip) over 90 windows at 4.092 Msps, target missed. 102.3% (0.0164 chip, standard error 4.6%, bias -0.0020 chip) over 60 windows at 16.368 Msps, met. Short run: 144.9% over six windows | `make accuracy-pooled`, `make test T=model_accuracy` |
 | DLL jitter in the loop unit's closed-loop harness, 35 dB-Hz, 1 Hz DLL, 1 ms | within 25% of the expression | 103% over 25,000 updates, against the true code phase | `make test T=loop_dll_noise` |
