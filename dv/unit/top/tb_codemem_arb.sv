@@ -2,9 +2,7 @@
 // tb_codemem_arb.sv : dgn_codemem_arb unit testbench
 // =============================================================================
 
-module tb_codemem_arb #(
-    parameter int ACQ_KILL_PERCENT = 2
-);
+module tb_codemem_arb;
 
   import dgn_pkg::*;
   import dgn_tb_pkg::*;
@@ -17,6 +15,9 @@ module tb_codemem_arb #(
   localparam int LOCK = 0;
   localparam int ACQ = 1;
   localparam int ACQ_QUIET = 4;
+
+  // Percent of waiting acquisition requests withdrawn (+acq_kill_percent)
+  int acq_kill_percent;
 
   typedef logic [CODEMEM_AW-1:0] addr_t;
   typedef logic [CODEMEM_DW-1:0] word_t;
@@ -157,7 +158,7 @@ module tb_codemem_arb #(
 
       if (quiet != 0) begin
         quiet--;
-      end else if (req[ACQ] && !rvalid[ACQ] && int'($urandom % 100) < ACQ_KILL_PERCENT) begin
+      end else if (req[ACQ] && !rvalid[ACQ] && int'($urandom % 100) < acq_kill_percent) begin
         req[ACQ]   <= 1'b0;
         withdrew_r <= 1'b1;
         quiet = ACQ_QUIET;
@@ -172,6 +173,7 @@ module tb_codemem_arb #(
   // Run
   // ---------------------------------------------------------------------------
   initial begin
+    if (!$value$plusargs("acq_kill_percent=%d", acq_kill_percent)) acq_kill_percent = 2;
     foreach (served[who]) served[who] = 0;
     withdrawn = 0;
     rst_n = 1'b0;
@@ -185,7 +187,7 @@ module tb_codemem_arb #(
       check(served[who] > CYCLES / (8 * ROUND), $sformatf(
             "requester %0d: %0d words served", who, served[who]));
     end
-    check(ACQ_KILL_PERCENT == 0 || withdrawn > 100, $sformatf("%0d withdrawals", withdrawn));
+    check(acq_kill_percent == 0 || withdrawn > 100, $sformatf("%0d withdrawals", withdrawn));
     $display("tb_codemem_arb: lock %0d, acquisition %0d words, %0d withdrawals", served[LOCK],
              served[ACQ], withdrawn);
     finish("tb_codemem_arb");
