@@ -59,19 +59,23 @@ VERILATOR_RUN   := +verilator+rand+reset+2
 # Verilator run-time objects are compiled once per compile command. The
 # code that runs every clock gets VERILATOR_CXXOPT. Constructors and initial
 # blocks run once, so their large files are compiled without optimization.
-# The models in VERILATOR_QUICK get VERILATOR_CXXOPT_QUICK instead. Their
-# tests took at most 3 s of processor time at -O2, where their compile took
-# from 33 s to 260 s, and at -O0 compile and runs together take less.
+# The models in VERILATOR_QUICK get VERILATOR_CXXOPT_QUICK instead, those
+# of the mutant rows too. Each was timed both ways, and its compile and tests
+# together take less processor time at -O0.
 VERILATOR_CXXOPT       ?= -O2
 VERILATOR_CXXOPT_QUICK ?= -O0
-VERILATOR_QUICK        := lock host host_small host_large timebase_wide sched_small timebase \
-                         fft_engine_1024 acq_regs det_fft1024 acq_regs_small lane fe_sb2 acq_in \
-                         ring_sb2 fe ring fft_pipe_4096 acq_in_st1 fft_pipe_2048_inv fft_pipe_1024 \
-                         loop_ch128 codegen timebase_pps
+VERILATOR_QUICK        := acq_in acq_in_st1 acq_regs acq_regs_small codegen codemem_arb \
+                          common_async_fifo_power_up common_fifo common_fifo_out_reg \
+                          common_fifo_out_reg_macro common_fifo_out_reg_odd common_ram \
+                          common_ram_macro det_fft1024 fe fe_sb2 fft_engine_1024 fft_pipe_1024 \
+                          fft_pipe_2048_inv fft_pipe_4096 fft_twiddle_factors_step0 \
+                          fft_twiddle_factors_step4 fft_twiddle_step0 fft_twiddle_step3 host_dma \
+                          host_large host_small loop_ch128 ring_sb2 sched_small timebase_pps \
+                          timebase_wide
 VERILATOR_RUNTIME      ?= $(TEST_BUILD_ABS)/runtime
 VERILATOR_CXXOPT_MUTANT ?= -O1
-cxxopt          = $(if $(filter $(1),$(MUTANT_BUILDS)),$(VERILATOR_CXXOPT_MUTANT),$(if \
-                      $(filter $(1),$(VERILATOR_QUICK)),$(VERILATOR_CXXOPT_QUICK),$(VERILATOR_CXXOPT)))
+cxxopt          = $(if $(filter $(1),$(VERILATOR_QUICK)),$(VERILATOR_CXXOPT_QUICK),$(if \
+                      $(filter $(1),$(MUTANT_BUILDS)),$(VERILATOR_CXXOPT_MUTANT),$(VERILATOR_CXXOPT)))
 
 # Models of the tests that decide the mutant rows of make mutants-ci. Each is
 # built as the rows build it, without module inlining and at -O1, so the
@@ -89,10 +93,10 @@ mutant_flags     = $(if $(filter $(1),$(MUTANT_BUILDS)),-fno-inline -fno-dfg)
 # The testbenches of the models below are compiled at -O0. Each is one
 # coroutine of 40,000 to 120,000 lines, which took GCC 100 s to 190 s at -O1
 # and takes 15 s to 25 s at -O0, while their tests run for seconds. The
-# scheduler's testbench stays at -O1, because its tests ran three times as
-# long at -O0. This needs the testbench module in files of its own, so it
-# applies only to models in MUTANT_BUILDS.
-VERILATOR_TB_O0 := det host lock timebase
+# scheduler's tests run three times as long with its testbench at -O0, 24 s
+# against 8 s, but its compile takes 78 s less. This needs the testbench
+# module in files of its own, so it applies only to models in MUTANT_BUILDS.
+VERILATOR_TB_O0 := det host lock lock_ch16 sched timebase
 tb_flags         = $(if $(filter $(1),$(filter $(VERILATOR_TB_O0),$(MUTANT_BUILDS))),--unoptimized $(2))
 
 # The compiler runs through ccache where it is installed. The cache is shared

@@ -108,16 +108,17 @@ mid-traffic and in quick succession. All but `top_powerup_idle` run with the
 synchronizers' simulated jitter (`+dgn_sync_jitter`).
 
 Every model is compiled through ccache (Debian package `ccache`, installed
-by `.ci/run`) where it is installed. `make test` builds the 16 unit models
+by `.ci/run`) where it is installed. `make test` builds the 19 unit models
 whose tests decide the rows of `make mutants-ci` as the rows build them,
-without module inlining or Verilator's DFG pass and at `-O1`, and
+without module inlining or Verilator's DFG pass and at `-O1` (`-O0` for
+those in `VERILATOR_QUICK`), and
 `make mutants-ci` uses those models as its unmutated builds, so a mutant
 compiles only the files of the module that it changes. A test that passed
 in the last `make test` is not run again as the unmutated run of its rows,
 unless a file of `rtl/`, `dv/` or `scripts/` has changed since. The
-testbenches of the det, host, lock and time base models are compiled at
-`-O0`, and each precompiled header is built ahead of its model with a
-checksum that ccache reads in place of the header. A row's copy and
+testbenches of the det, host, lock, scheduler and time base models are
+compiled at `-O0`, and each precompiled header is built ahead of its
+model with a checksum that ccache reads in place of the header. A row's copy and
 build are deleted once it is decided, and its log is kept.
 `scripts/mutants.py run` places every row again by its line history before
 a run and fails on a row that it cannot place, and
@@ -160,8 +161,9 @@ waived or proved equivalent) and 138 s for `make formal-ci`, 57 minutes in
 all. `make test` failed there, because `top_tick5` reached the 600 s
 wall-clock limit that tests had then (190 s of processor time in an
 unloaded run), so the last three steps were run after it by hand. The test
-passed on its own with 262 s of processor time in 619 s. Each test now has 1,200 s (`TEST_TIMEOUT`). The 24 unit models whose tests
-are short are compiled at `-O0` (`VERILATOR_QUICK` in the Makefile).
+passed on its own with 262 s of processor time in 619 s. Each test now has 1,200 s (`TEST_TIMEOUT`). The 31 unit models whose compile
+and tests together take less processor time at `-O0` are compiled at
+`-O0` (`VERILATOR_QUICK` in the Makefile).
 
 Commit 0f1380a was timed pinned to cores 6 and 7 of the same machine, whose
 load average stood between 13 and 26 with layout, synthesis and test runs.
