@@ -61,21 +61,25 @@ VERILATOR_RUN   := +verilator+rand+reset+2
 # blocks run once, so their large files are compiled without optimization.
 # The models in VERILATOR_QUICK get VERILATOR_CXXOPT_QUICK instead, those
 # of the mutant rows too. Each was timed both ways, and its compile and tests
-# together take less processor time at -O0.
+# together take less processor time at -O0. The models in VERILATOR_MID get
+# VERILATOR_CXXOPT_MID. Their tests ran up to nine times as long at -O0, and
+# at -O1 compile and tests together take less than at -O0 or -O2.
 VERILATOR_CXXOPT       ?= -O2
 VERILATOR_CXXOPT_QUICK ?= -O0
+VERILATOR_CXXOPT_MID   ?= -O1
 VERILATOR_QUICK        := acq_in acq_in_st1 acq_regs acq_regs_small codegen codemem_arb \
                           common_async_fifo_power_up common_fifo common_fifo_out_reg \
                           common_fifo_out_reg_macro common_fifo_out_reg_odd common_ram \
-                          common_ram_macro det_fft1024 fe fe_sb2 fft_engine_1024 fft_pipe_1024 \
-                          fft_pipe_2048_inv fft_pipe_4096 fft_twiddle_factors_step0 \
-                          fft_twiddle_factors_step4 fft_twiddle_step0 fft_twiddle_step3 host_dma \
-                          host_large host_small loop_ch128 ring_sb2 sched_small timebase_pps \
-                          timebase_wide
+                          common_ram_macro det_fft1024 fe fe_sb2 fft_pipe_1024 fft_pipe_2048_inv \
+                          fft_pipe_4096 fft_twiddle_factors_step0 fft_twiddle_factors_step4 \
+                          fft_twiddle_step0 fft_twiddle_step3 host_dma host_large host_small \
+                          loop_ch128 sched_small timebase_pps timebase_wide
+VERILATOR_MID          := fft_engine_1024 fft_pipe fft_pipe_inv lockloop ring_sb2
 VERILATOR_RUNTIME      ?= $(TEST_BUILD_ABS)/runtime
 VERILATOR_CXXOPT_MUTANT ?= -O1
 cxxopt          = $(if $(filter $(1),$(VERILATOR_QUICK)),$(VERILATOR_CXXOPT_QUICK),$(if \
-                      $(filter $(1),$(MUTANT_BUILDS)),$(VERILATOR_CXXOPT_MUTANT),$(VERILATOR_CXXOPT)))
+                      $(filter $(1),$(VERILATOR_MID)),$(VERILATOR_CXXOPT_MID),$(if \
+                      $(filter $(1),$(MUTANT_BUILDS)),$(VERILATOR_CXXOPT_MUTANT),$(VERILATOR_CXXOPT))))
 
 # Models of the tests that decide the mutant rows of make mutants-ci. Each is
 # built as the rows build it, without module inlining and at -O1, so the

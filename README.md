@@ -161,9 +161,10 @@ waived or proved equivalent) and 138 s for `make formal-ci`, 57 minutes in
 all. `make test` failed there, because `top_tick5` reached the 600 s
 wall-clock limit that tests had then (190 s of processor time in an
 unloaded run), so the last three steps were run after it by hand. The test
-passed on its own with 262 s of processor time in 619 s. Each test now has 1,200 s (`TEST_TIMEOUT`). The 31 unit models whose compile
+passed on its own with 262 s of processor time in 619 s. Each test now has 1,200 s (`TEST_TIMEOUT`). The 30 unit models whose compile
 and tests together take less processor time at `-O0` are compiled at
-`-O0` (`VERILATOR_QUICK` in the Makefile).
+`-O0` (`VERILATOR_QUICK` in the Makefile), and five whose tests ran up to
+nine times as long at `-O0` are compiled at `-O1` (`VERILATOR_MID`).
 
 Commit 0f1380a was timed pinned to cores 6 and 7 of the same machine, whose
 load average stood between 13 and 26 with layout, synthesis and test runs.
