@@ -108,16 +108,17 @@ mid-traffic and in quick succession. All but `top_powerup_idle` run with the
 synchronizers' simulated jitter (`+dgn_sync_jitter`).
 
 Every model is compiled through ccache (Debian package `ccache`, installed
-by `.ci/run`) where it is installed. `make test` builds the 16 unit models
+by `.ci/run`) where it is installed. `make test` builds the 19 unit models
 whose tests decide the rows of `make mutants-ci` as the rows build them,
-without module inlining or Verilator's DFG pass and at `-O1`, and
+without module inlining or Verilator's DFG pass and at `-O1` (`-O0` for
+those in `VERILATOR_QUICK`), and
 `make mutants-ci` uses those models as its unmutated builds, so a mutant
 compiles only the files of the module that it changes. A test that passed
 in the last `make test` is not run again as the unmutated run of its rows,
 unless a file of `rtl/`, `dv/` or `scripts/` has changed since. The
-testbenches of the det, host, lock and time base models are compiled at
-`-O0`, and each precompiled header is built ahead of its model with a
-checksum that ccache reads in place of the header. A row's copy and
+testbenches of the det, host, lock, scheduler and time base models are
+compiled at `-O0`, and each precompiled header is built ahead of its
+model with a checksum that ccache reads in place of the header. A row's copy and
 build are deleted once it is decided, and its log is kept.
 `scripts/mutants.py run` places every row again by its line history before
 a run and fails on a row that it cannot place, and
@@ -161,8 +162,10 @@ waived or proved equivalent) and 138 s for `make formal-ci`, 57 minutes in
 all. `make test` failed there, because `top_tick5` reached the 600 s
 wall-clock limit that tests had then (190 s of processor time in an
 unloaded run), so the last three steps were run after it by hand. The test
-passed on its own with 262 s of processor time in 619 s. Each test now has 1,200 s (`TEST_TIMEOUT`). The 24 unit models whose tests
-are short are compiled at `-O0` (`VERILATOR_QUICK` in the Makefile).
+passed on its own with 262 s of processor time in 619 s. Each test now has 1,200 s (`TEST_TIMEOUT`). The 30 unit models whose compile
+and tests together take less processor time at `-O0` are compiled at
+`-O0` (`VERILATOR_QUICK` in the Makefile), and five whose tests ran up to
+nine times as long at `-O0` are compiled at `-O1` (`VERILATOR_MID`).
 
 Commit 0f1380a was timed pinned to cores 6 and 7 of the same machine, whose
 load average stood between 13 and 26 with layout, synthesis and test runs.
@@ -203,7 +206,7 @@ requirement's targets are given beside them unchanged.
 | Capacity | 64 channels at 40.92 Msps for 20 ms, no overrun, utilization under 60% | no overrun, utilization 50.2% (818,400 instants over 6,547,216 clocks), no error record, with the scheduler after its area cut | `make test.top_capacity` (long run, not in `make test`) |
 | Full load (review finding R1) | 16 channel-samples per clock for 20 ms, no overrun | no overrun, utilization 99.9% (1,636,800 instants over 6,547,217 clocks), with the scheduler after its area cut | `make test.top_r1` (long run, not in `make test`) |
 | Lane issue rate | one beat per clock across block swaps | 12,288 beats in 12,288 clocks, 48 blocks of six channels | `make test T=lane_back2back` |
-| Scheduler at full load | no idle lane clock | 100% busy lane clocks over 6,547,200 clocks, 64 channels | `make test T=sched_full_load` |
+| Scheduler at full load | no idle lane clock | 100% busy lane clocks, 2,618,880 of 2,618,880 on four lanes over 654,720 clocks (2 ms), 64 channels | `make test T=sched_full_load` |
 | PLL jitter, 35 dB-Hz, 10 Hz PLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model, pooled: 114.7% (3.975 degrees, standard error 2.0%, bias -0.30 degrees) over 90 windows at 4.092 Msps and 114.8% (3.981 degrees, standard error 2.9%, bias +0.01 degrees) over 60 windows at 16.368 Msps, 1,000 Hz Doppler. Short run: 118.7% over six windows | `make accuracy-pooled`, `make test T=model_accuracy` |
 | DLL jitter, 35 dB-Hz, 1 Hz DLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model, pooled: 143.0% (0.0230 chip, standard error 4.7%, bias -0.0029 chip) over 90 windows at 4.092 Msps, target missed. 102.3% (0.0164 chip, standard error 4.6%, bias -0.0020 chip) over 60 windows at 16.368 Msps, met. Short run: 144.9% over six windows | `make accuracy-pooled`, `make test T=model_accuracy` |
 | DLL jitter in the loop unit's closed-loop harness, 35 dB-Hz, 1 Hz DLL, 1 ms | within 25% of the expression | 103% over 25,000 updates, against the true code phase | `make test T=loop_dll_noise` |
