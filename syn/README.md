@@ -398,7 +398,7 @@ table below gives the state of every unit that has been started.
 | Time base | 23,405 | Routed, met at both corners, no DRC violation | `make pnr UNIT=timebase` |
 | Event queue | 4,287 | Global routing failed on congestion, missed after two runs | `make pnr UNIT=evq` |
 | Code memory | 1,407 | Globally routed, detailed routing stopped on memory, missed after two runs | `make pnr UNIT=codemem` |
-| Event queue, macro row | 4,287 | Globally routed without overflow, not detail-routed | `make pnr-step UNIT=evq PNR_STEP=grt` |
+| Event queue, macro row | 4,287 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 5.2 ps, power grid check failed, missed after three runs | `make pnr UNIT=evq` |
 | Code memory, macro array | 1,407 | Globally routed without overflow, not detail-routed | `make pnr-step UNIT=codemem PNR_STEP=grt` |
 | Front end | 33,705 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 6.6 ps, missed after two runs | `make pnr UNIT=fe` |
 | Host interface | 45,707 | Stopped in detailed placement | `make pnr UNIT=host` |
@@ -532,6 +532,34 @@ utilization, so the runs do not separate the effect of the macro positions
 from that of the die size. The memory of detailed routing on the smaller
 code memory core has not been measured, and neither unit has DRC or slack
 figures after detailed routing.
+
+The event queue with its macro row was run through the whole flow on
+083af75 with `make pnr UNIT=evq FLOW_JOBS=2`, in 48 minutes 48 seconds at a
+peak of 6,016 MiB in detailed routing. Detailed routing ended with no
+violation and no unrouted net. The flow's final report then stopped on its
+power grid check, because the M1 rails of the rows between the last macro
+and the east edge of the core (x from 212.2 um to 217.0 um) reach no
+strap. The slack summary was therefore taken by `syn/pnr_sta.tcl` from the
+routed database with the constraints of the fill step, which are those of
+the final step, and the extracted parasitics. It gives the figures below.
+The event queue is listed as missed after three runs. Its RTL has since
+gained the two tick push outputs, which were not laid out. A strap inside
+the east strip, or an array origin that leaves no strip narrower than the
+strap pitch, would be the next step.
+
+| Figure | Event queue, routed |
+|--------|--------------------:|
+| Setup WNS / TNS at WC (ps) | 147.5 / 0.0 |
+| Setup WNS / TNS at BC (ps) | 405.9 / 0.0 |
+| Hold WNS / TNS at WC (ps) | 94.4 / 0.0 |
+| Hold WNS / TNS at BC (ps) | -5.2 / -5.2 |
+| DRC count | 0 |
+| Unrouted nets | 0 |
+| Core area (um2) | 12,885.5 |
+| Utilization | 19.1 % |
+| Standard-cell area (um2) | 824.7 |
+| Macros | 16 (1,634.3 um2) |
+| Peak memory (MiB) | 6,016 (detailed routing) |
 
 The front end was first run on 995d58f. After clock tree synthesis the
 flow reported 300.1 ps of setup slack and no negative slack, with a minimum
