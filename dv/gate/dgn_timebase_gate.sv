@@ -6,7 +6,6 @@
 // parameters, so the testbench must ask for the sizes it was built with.
 module dgn_timebase
   import dgn_pkg::*;
-  import dgn_tb_pkg::*;
 #(
     parameter int CHANNELS = 64,
     parameter int STREAMS  = 4
@@ -76,6 +75,7 @@ module dgn_timebase
       .o_marked_num        (o_marked_num)
   );
 
+`ifndef VERILATOR
   // ---------------------------------------------------------------------------
   // Unknown outputs
   // ---------------------------------------------------------------------------
@@ -83,6 +83,8 @@ module dgn_timebase
   // the outputs are checked at every falling edge, away from the rising edge
   // where the cells switch. The record register has no reset, so the record
   // is checked while it is valid and its unknown cycles are only counted.
+  import dgn_tb_pkg::*;
+
   logic out_of_reset;
   int   unknown_record_cycles;
 
@@ -116,5 +118,6 @@ module dgn_timebase
   final begin
     $display("gate: record unknown while not valid on %0d cycles", unknown_record_cycles);
   end
+`endif
 
 endmodule

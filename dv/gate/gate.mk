@@ -1,53 +1,102 @@
 # =============================================================================
-# gate.mk : time base unit tests on its netlists in Icarus Verilog
+# gate.mk : unit tests and reset checks on netlists in Icarus Verilog
 # =============================================================================
 
-# The netlists come from make pnr UNIT=timebase. The synthesized netlist and
-# the routed one each run every time base test at the default build's size,
-# with the standard-cell models of the platform and every flop unknown at
-# the start. Outside CI, because the netlists take an hour of routing.
-IVERILOG   ?= iverilog
-VVP        ?= vvp
-GATE_WORK   = $(abspath $(BUILD)/gate)
-GATE_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_TESTS := ticks lags late_start stop stream fifth random reset first_channel
+# Outside CI. Netlists are never built here. A missing synthesized netlist
+# fails with the make target that writes it, and a routed netlist is run
+# where make pnr has left one, unless GATE_ROUTED=required makes its absence
+# a failure too.
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+GATE_ROUTED ?= where-present
+GATE_WORK    = $(abspath $(BUILD)/gate)
+GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MACROS  = $(call rtl_files,rtl/common/asap7/models.f)
+GATE_PKGS   := rtl/common/dgn_pkg.sv rtl/common/dgn_reg_pkg.sv dv/common/dgn_tb_pkg.sv
 
-GATE_NETLIST.synth  = $(call syn_results,pnr_timebase)/1_2_yosys.v
-GATE_NETLIST.routed = $(call syn_results,pnr_timebase)/6_final.v
+gate_synth_netlist  = $(call syn_results,unit_$(1))/1_2_yosys.v
+gate_routed_netlist = $(call syn_results,pnr_$(1))/6_final.v
 
-GATE_SOURCES := rtl/common/dgn_pkg.sv dv/common/dgn_tb_pkg.sv dv/common/dgn_tb_watchdog.sv \
-                dv/unit/timebase/tb_timebase.sv dv/gate/dgn_timebase_gate.sv
-GATE_FLAGS   := -g2012 -gno-assertions -P tb_timebase.CHANNELS=64 -P tb_timebase.STREAMS=4 \
-                -s tb_timebase
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+# Units with a layout whose unit testbench Icarus reads. Each runs at the
+# size of its netlist, which is the default build's.
+GATE_UNITS := timebase evq
 
-# The netlist module is renamed so that the wrapper can take its place and
-# keep the parameters of the testbench. Icarus cannot model the cells' ifnone
-# paths, which only carry timing, so that message is filtered.
-# $(call gate_run,NETLIST)
+GATE_TB.timebase      := tb_timebase
+GATE_SOURCES.timebase := dv/common/dgn_tb_watchdog.sv dv/unit/timebase/tb_timebase.sv
+GATE_FLAGS.timebase   := -P tb_timebase.CHANNELS=64 -P tb_timebase.STREAMS=4
+GATE_TESTS.timebase   := ticks lags late_start stop stream stream_bound fifth random reset \
+                         first_channel
+GATE_ARGS.timebase     = +TEST=$$test
+GATE_PASS.timebase     = ^timebase_$$test: PASS
+
+GATE_TB.evq      := tb_evq
+GATE_SOURCES.evq := dv/unit/lane/tb_evq.sv
+GATE_FLAGS.evq   :=
+GATE_TESTS.evq   := evq
+GATE_ARGS.evq     = +seed=51
+GATE_PASS.evq     = ^PASS evq
+
+# -----------------------------------------------------------------------------
+# Netlist preparation
+# -----------------------------------------------------------------------------
+# The netlist's top module is renamed so that the wrapper in dv/gate/ can take
+# its place under the testbench with the parameters of the RTL.
+# $(call gate_netlist,UNIT,NETLIST,OUT)
+define gate_netlist
+	@mkdir -p $(dir $(3))
+	sed 's/^module $(call unit_top,$(1))\([ (]\)/module $(call unit_top,$(1))_netlist\1/' $(2) > $(3)
+	@grep -q '^module $(call unit_top,$(1))_netlist[ (]' $(3) \
+	    || { echo "gate: no module $(call unit_top,$(1)) in $(2)"; exit 1; }
+endef
+
+# -----------------------------------------------------------------------------
+# Unit runs
+# -----------------------------------------------------------------------------
+# Every flop starts unknown. Icarus cannot model the cells' ifnone paths,
+# which only carry timing, so that message is filtered. A test passes on its
+# pass line with no failed check of the wrapper in its log.
+# $(call gate_run,UNIT,KIND)
 define gate_run
-	@test -s $(GATE_NETLIST.$(1)) || { echo "gate: $(GATE_NETLIST.$(1)) is missing, run make pnr UNIT=timebase"; exit 1; }
-	@test -d $(GATE_CELLS) || { echo "gate: cell models $(GATE_CELLS) are missing"; exit 1; }
-	@mkdir -p $(GATE_WORK)/$(1)
-	@echo '`timescale 1ns/1ps' > $(GATE_WORK)/timescale.v
-	sed 's/^module dgn_timebase\([ (]\)/module dgn_timebase_netlist\1/' $(GATE_NETLIST.$(1)) > $(GATE_WORK)/$(1)/netlist.v
-	@grep -q '^module dgn_timebase_netlist[ (]' $(GATE_WORK)/$(1)/netlist.v || { echo "gate: no dgn_timebase in $(GATE_NETLIST.$(1))"; exit 1; }
-	$(IVERILOG) $(GATE_FLAGS) -o $(GATE_WORK)/$(1)/sim.vvp $(GATE_WORK)/timescale.v $(GATE_SOURCES) \
-	    $(GATE_WORK)/$(1)/netlist.v $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v 2>&1 | \
+	@echo "gate $(1) $(2): netlist $(call gate_$(2)_netlist,$(1))"
+	$(call gate_netlist,$(1),$(call gate_$(2)_netlist,$(1)),$(GATE_WORK)/$(1)/$(2)/netlist.v)
+	$(IVERILOG) -g2012 -gno-assertions -s $(GATE_TB.$(1)) $(GATE_FLAGS.$(1)) \
+	    -o $(GATE_WORK)/$(1)/$(2)/sim.vvp $(GATE_WORK)/timescale.v $(GATE_PKGS) \
+	    $(GATE_SOURCES.$(1)) dv/gate/dgn_$(1)_gate.sv $(GATE_WORK)/$(1)/$(2)/netlist.v \
+	    $(GATE_MACROS) $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v 2>&1 | \
 	    { grep -v 'sorry: ifnone with an edge-sensitive path' || true; }
-	@for test in $(GATE_TESTS); do \
-	    log=$(GATE_WORK)/$(1)/$$test.log; \
-	    if timeout $(TEST_TIMEOUT_LONG) $(VVP) -n $(GATE_WORK)/$(1)/sim.vvp +TEST=$$test > $$log 2>&1 \
-	        && grep -q "^timebase_$$test: PASS" $$log; then \
-	        echo "gate $(1) $$test: $$(grep "^timebase_$$test: PASS" $$log)"; \
+	@for test in $(GATE_TESTS.$(1)); do \
+	    log=$(GATE_WORK)/$(1)/$(2)/$$test.log; \
+	    if timeout $(TEST_TIMEOUT_LONG) $(VVP) -n $(GATE_WORK)/$(1)/$(2)/sim.vvp $(GATE_ARGS.$(1)) \
+	            > $$log 2>&1 && grep -q "$(GATE_PASS.$(1))" $$log && ! grep -q 'CHECK FAILED' $$log; then \
+	        echo "gate $(1) $(2) $$test: $$(grep "$(GATE_PASS.$(1))" $$log)"; \
 	    else \
-	        echo "gate $(1) $$test: FAIL, see $$log"; exit 1; \
+	        echo "gate $(1) $(2) $$test: FAIL, see $$log"; exit 1; \
 	    fi; \
 	done
 
 endef
 
-.PHONY: gate-timebase
-gate-timebase:
+# A routed netlist that is missing is reported, and fails with GATE_ROUTED=required
+# $(call gate_routed,UNIT)
+define gate_no_routed
+	@echo "gate $(1) routed: not run, no $(call gate_routed_netlist,$(1)) (make pnr UNIT=$(1))"
+	@$(if $(filter required,$(GATE_ROUTED)),exit 1,true)
+endef
+gate_routed = $(if $(wildcard $(call gate_routed_netlist,$(1))),$(call gate_run,$(1),routed),$(call gate_no_routed,$(1)))
+
+.PHONY: $(addprefix gate-,$(GATE_UNITS)) gate-units
+$(addprefix gate-,$(GATE_UNITS)): gate-%:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow))
-	$(call gate_run,synth)
-	$(call gate_run,routed)
+	@command -v $(IVERILOG) > /dev/null || { echo "gate: $(IVERILOG) not found"; exit 1; }
+	@test -d $(GATE_CELLS) || { echo "gate: cell models $(GATE_CELLS) are missing"; exit 1; }
+	@test -s $(call gate_synth_netlist,$*) \
+	    || { echo "gate: $(call gate_synth_netlist,$*) is missing, run make synth-unit UNIT=$*"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@echo '`timescale 1ns/1ps' > $(GATE_WORK)/timescale.v
+	$(call gate_run,$*,synth)
+	$(call gate_routed,$*)
+
+gate-units: $(addprefix gate-,$(GATE_UNITS))
