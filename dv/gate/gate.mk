@@ -100,3 +100,30 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%:
 	$(call gate_routed,$*)
 
 gate-units: $(addprefix gate-,$(GATE_UNITS))
+
+# -----------------------------------------------------------------------------
+# Whole design from unknown state
+# -----------------------------------------------------------------------------
+# The netlist of make synth for FLOW_PARAMS, every flop and macro word
+# unknown, through reset and two register reads. The testbench takes the
+# build parameters from FLOW_PARAMS.
+GATE_RESET_NETLIST = $(call syn_results,$(FLOW_VARIANT))/1_2_yosys.v
+GATE_RESET_WORK    = $(GATE_WORK)/reset_$(FLOW_VARIANT)
+gate_params        = $(if $(1),-P tb_top_gate.$(word 1,$(1))=$(word 2,$(1)) $(call gate_params,$(wordlist 3,99,$(1))))
+
+.PHONY: gate-reset
+gate-reset:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow))
+	@test -s $(GATE_RESET_NETLIST) || { echo "gate: $(GATE_RESET_NETLIST) is missing, run make synth$(if \
+	    $(strip $(FLOW_PARAMS)), FLOW_PARAMS=\"$(FLOW_PARAMS)\")"; exit 1; }
+	@echo "gate reset: netlist $(GATE_RESET_NETLIST)"
+	@mkdir -p $(GATE_RESET_WORK)
+	@echo '`timescale 1ns/1ps' > $(GATE_WORK)/timescale.v
+	$(IVERILOG) -g2012 -gno-assertions -s tb_top_gate $(call gate_params,$(FLOW_PARAMS)) \
+	    -o $(GATE_RESET_WORK)/sim.vvp $(GATE_WORK)/timescale.v $(GATE_PKGS) dv/gate/tb_top_gate.sv \
+	    $(GATE_RESET_NETLIST) $(GATE_MACROS) $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v 2>&1 | \
+	    { grep -v 'sorry: ifnone with an edge-sensitive path' || true; }
+	@/usr/bin/time -v -o $(GATE_RESET_WORK)/time.txt timeout $(TEST_TIMEOUT_LONG) $(VVP) -n \
+	    $(GATE_RESET_WORK)/sim.vvp > $(GATE_RESET_WORK)/sim.log 2>&1 && rc=0 || rc=$$?; \
+	    tail -4 $(GATE_RESET_WORK)/sim.log; \
+	    grep -q '^top_gate_reset: PASS' $(GATE_RESET_WORK)/sim.log && [ $$rc -eq 0 ]
