@@ -127,3 +127,5 @@ gate-reset:
 	    $(GATE_RESET_WORK)/sim.vvp > $(GATE_RESET_WORK)/sim.log 2>&1 && rc=0 || rc=$$?; \
 	    tail -4 $(GATE_RESET_WORK)/sim.log; \
 	    grep -q '^top_gate_reset: PASS' $(GATE_RESET_WORK)/sim.log && [ $$rc -eq 0 ]
+
+include dv/gate/gate_top.mk
