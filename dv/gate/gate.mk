@@ -129,3 +129,55 @@ gate-reset:
 	    grep -q '^top_gate_reset: PASS' $(GATE_RESET_WORK)/sim.log && [ $$rc -eq 0 ]
 
 include dv/gate/gate_top.mk
+
+# -----------------------------------------------------------------------------
+# Units whose testbench Icarus does not read
+# -----------------------------------------------------------------------------
+# The code memory and front end testbenches run in Verilator with the cell
+# models of make gate-top. Their flops start from the random initial state of
+# the unit tests instead of unknown values, so these runs check the function
+# of the netlist but not its reset from unknown state.
+GATE_VUNITS := codemem fe
+
+GATE_VTB.codemem      := tb_codegen
+GATE_VSOURCES.codemem := rtl/common/common.f rtl/codegen/dgn_codegen_pkg.sv rtl/codegen/dgn_codegen_comp.sv \
+                         rtl/codegen/dgn_codegen.sv dv/unit/lane/tb_lane_model_pkg.sv dv/unit/codegen/tb_codegen.sv
+GATE_VTESTS.codemem   := lfsr memory wrap save_restore
+GATE_VARGS.codemem     = +test=$$test
+
+GATE_VTB.fe      := tb_fe
+GATE_VSOURCES.fe := rtl/common/common.f dv/unit/fe/tb_fe.sv
+GATE_VTESTS.fe   := playback rf reset_pairs blank hist strobes
+GATE_VARGS.fe     = +TEST=$$test
+
+$(foreach u,$(GATE_VUNITS),$(foreach k,synth routed,$(eval $(call verilator_build,gate_$(u)_$(k),$(GATE_VTB.$(u)),\
+    $(GATE_VSOURCES.$(u)) rtl/common/asap7/models.f dv/gate/dgn_$(u)_gate.sv $(GATE_WORK)/$(u)/$(k)/netlist.v \
+    $(GATE_TOP_WORK)/asap7_cells.v,$(abspath dv/gate/gate.vlt)))))
+
+# $(call gate_vrun,UNIT,KIND)
+define gate_vrun
+	@echo "gate $(1) $(2): netlist $(call gate_$(2)_netlist,$(1)), in Verilator"
+	$(call gate_netlist,$(1),$(call gate_$(2)_netlist,$(1)),$(GATE_WORK)/$(1)/$(2)/netlist.v)
+	+@$(MAKE) --no-print-directory build.gate_$(1)_$(2)
+	@for test in $(GATE_VTESTS.$(1)); do \
+	    log=$(GATE_WORK)/$(1)/$(2)/$$test.log; \
+	    if timeout $(TEST_TIMEOUT_LONG) $(TEST_BUILD_ABS)/gate_$(1)_$(2)/obj/sim +verilator+seed+1 \
+	            $(VERILATOR_RUN) $(GATE_VARGS.$(1)) > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	        echo "gate $(1) $(2) $$test: $$(grep '^PASS' $$log)"; \
+	    else \
+	        echo "gate $(1) $(2) $$test: FAIL, see $$log"; exit 1; \
+	    fi; \
+	done
+
+endef
+
+gate_vrouted = $(if $(wildcard $(call gate_routed_netlist,$(1))),$(call gate_vrun,$(1),routed),$(call gate_no_routed,$(1)))
+
+.PHONY: $(addprefix gate-,$(GATE_VUNITS))
+$(addprefix gate-,$(GATE_VUNITS)): gate-%: $(GATE_TOP_WORK)/asap7_cells.v
+	@test -s $(call gate_synth_netlist,$*) \
+	    || { echo "gate: $(call gate_synth_netlist,$*) is missing, run make synth-unit UNIT=$*"; exit 1; }
+	$(call gate_vrun,$*,synth)
+	$(call gate_vrouted,$*)
+
+gate-units: $(addprefix gate-,$(GATE_VUNITS))

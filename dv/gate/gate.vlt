@@ -6,6 +6,8 @@
 
 // Netlists and cell models written by Yosys keep unused nets and cell pins
 lint_off -file "*/gate/top/netlists/*.v"
+lint_off -file "*/gate/*/synth/netlist.v"
+lint_off -file "*/gate/*/routed/netlist.v"
 lint_off -file "*/gate/top/asap7_cells.v"
 lint_off -file "*/platforms/asap7/verilog/stdcell/empty.v"
 
