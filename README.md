@@ -67,7 +67,7 @@ The features below are built and exercised by the tests in `make test`.
 | `dv/unit/` | Unit testbenches |
 | `dv/top/`, `dv/model/` | Top-level Verilator harness and tests, transaction-level and double-precision models |
 | `dv/formal/`, `dv/coverage/`, `dv/mutants/` | SymbiYosys proofs, coverage and the mutant table |
-| `dv/gate/` | Gate-level simulation of the time base netlists |
+| `dv/gate/` | Gate-level simulation: unit netlist wrappers, the reset testbench of the whole netlist and the netlist build of the top |
 | `doc/` | Specification, design review record, and the proof, coverage and mutation reports |
 | `syn/` | OpenROAD flow settings and constraints for ASAP7 |
 | `include/` | C register header |
@@ -138,7 +138,9 @@ The targets below are run by hand and are not part of `.ci/run`.
 | `make accuracy-sweep` | code bias and jitter of the model against sample rate, Doppler and spacing |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make synth-lines UNIT=<unit>` | ASAP7 synthesis and timing, and generic gates by source section |
 | `make pnr UNIT=<unit>` | place and route of one unit, with slack at both corners, DRC count and area |
-| `make gate-timebase` | the time base unit tests on its synthesized and routed netlists in Icarus Verilog |
+| `make gate-units` | the unit tests of the time base and event queue on their synthesized netlists, and on their routed netlists where present, in Icarus Verilog (`make gate-<unit>` for one unit) |
+| `make gate-reset` | the netlist of `make synth` from unknown state through both resets, with every control output checked and the ID register read, in Icarus Verilog |
+| `make gate-top` | the single-channel test `gate_channel` on the default build with the netlists of the time base, event queue, code memory, front end and host interface in place of their RTL, in Verilator |
 | `make test-powerup-sweep` | the tracking power-up test with initial-state seeds 5 to 40, the idle power-up test from seeds 9, 17, 25 and 33, and the reset tests with seeds 2 to 5 |
 
 `make test` starts the tests that took the most processor time first, in

@@ -156,11 +156,20 @@ the scheduler was synthesized again, after the START range checks were added
 to its command engine, and on 5bb4e3f the loop processor, after the unused
 addend pipeline of its multiplier was removed, and the lock unit, after its
 counter clamp and resets. Since their rows were measured, the RTL of the
-host interface (AXI4-Lite start logic, R_STATUS.IDLE and the cancelled
-acquisition record), the acquisition input (one reset) and the lock unit
-(the room of the queue of held dumps, one 4-bit compare) has changed, so
-their rows are of the earlier commits named in them and were not measured
-on the current design.
+acquisition input (one reset) and the lock unit (the room of the queue of
+held dumps, one 4-bit compare) has changed, so their rows are of the
+earlier commits named in them and were not measured on the current design.
+The time base, code memory, front end, event queue and host interface were
+synthesized again on 083af75 for the gate-level runs of section 5.1. The
+first three gave the cell counts and slacks of their earlier rows. The host
+interface, now with the AXI4-Lite start logic, R_STATUS.IDLE and the
+cancelled acquisition record, has 44,445 cells and the slack of its row of
+f54716c. The event queue grew by 796 cells and misses setup at WC by
+302.8 ps, on the path from `i_ev_valid` to `o_ev_ready`, which passes
+through the queue from port to port and so carries both 40 % port budgets.
+Of its sources only the FIFO has changed since fe14fef, which no longer
+reads its store while reset is asserted (7c77bb7). The cause of the larger
+queue was not analysed.
 
 | Unit | Cells | Slack WC (ps) | Slack BC (ps) | Commit | Make target |
 |------|------:|--------------:|--------------:|--------|-------------|
@@ -172,11 +181,13 @@ on the current design.
 | Sample ring | 64,103 | 439.5 | 1,260.1 | fe14fef | `make synth-unit UNIT=ring` |
 | Code memory | 1,407 | 1,463.0 | 1,543.1 | fe14fef | `make synth-unit UNIT=codemem` |
 | Event queue | 4,287 | 273.4 | 449.1 | fe14fef | `make synth-unit UNIT=evq` |
+| Event queue | 5,083 | -302.8 | 240.8 | 083af75 | `make synth-unit UNIT=evq` |
 | Front end | 33,705 | 516.4 | 564.4 | 995d58f | `make synth-unit UNIT=fe` |
 | Time base | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
 | Lock unit | 68,443 | 150.1 | 387.4 | 5bb4e3f | `make synth-unit UNIT=lock` |
 | Loop processor | 83,396 | 559.0 | 585.8 | 5bb4e3f | `make synth-unit UNIT=loop` |
 | Host interface | 45,552 | 369.5 | 493.4 | f54716c | `make synth-unit UNIT=host` |
+| Host interface | 44,445 | 369.5 | 493.4 | 083af75 | `make synth-unit UNIT=host` |
 | Acquisition input, before the streamed groups | 85,612 | 224.6 | 418.7 | c6a59cf | `make synth-unit UNIT=acq_in` |
 | Acquisition input | 85,544 | 215.2 | 420.1 | fe14fef | `make synth-unit UNIT=acq_in` |
 | FFT engine, both pipelines, before the three-multiply twiddle products | 703,569 | 343.5 | 481.1 | 3bc5468 | `make synth-unit UNIT=fft` |
@@ -567,43 +578,135 @@ lock unit and loop processor have not been tried.
 
 ### 5.1 Gate-level simulation
 
-`make gate-timebase` runs the nine tests of the time base unit testbench in
-Icarus Verilog on two netlists of `make pnr UNIT=timebase`: the synthesized
-netlist (`1_2_yosys.v`) and the routed netlist (`6_final.v`). The standard
-cells are the platform's RVT behavioural models, and physical cells come from
-its empty models. The testbench runs at the unit's default size of 64
-channels and 4 streams, and a wrapper in `dv/gate/` takes the place of the
-unit's module around the netlist. Every flop starts unknown and reset is
-asserted for the first five clocks. After reset, the wrapper checks at every
-falling clock edge that the handshake outputs and the tick outputs are
-known, and that the record is known while it is valid. The target fails when
-a netlist is missing, and it does not run in CI.
+The netlists of the flow are simulated without delays, so these runs check
+function, not timing. No gate-level target builds a netlist. Each takes its
+netlists from the results of `make synth-unit`, `make pnr` or `make synth`,
+prints the netlist that every run uses, and fails when a synthesized netlist
+is missing, naming the make target that writes it. None of them runs in CI.
+
+A wrapper in `dv/gate/` takes the place of a unit's module around its
+netlist, whose top module is renamed. The wrapper has the parameters of the
+RTL and stops the run when they differ from those of the netlist, which are
+the default build's. After reset it checks at every falling clock edge that
+the unit's handshake outputs are known, and that the data of a valid output
+is known.
+
+#### 5.1.1 Unit netlists
+
+`make gate-units` runs the unit tests of the units laid out by `make pnr` on
+the synthesized netlist of `make synth-unit UNIT=<unit>` (`1_2_yosys.v`),
+and on the routed netlist of `make pnr UNIT=<unit>` (`6_final.v`) where the
+layout has left one. `make gate-<unit>` runs one unit. A routed netlist that
+is missing is reported as not run, and with `GATE_ROUTED=required` it fails
+the target.
+
+Where Icarus Verilog reads the unit testbench, the netlist runs in Icarus
+with the platform's RVT cell models, its empty models of the physical cells
+and the macro models of section 3. Every flop and macro word starts unknown.
+A test passes on its pass line with no failed check in its log. The check
+counts that the time base tests print leave out the checks of the wrapper,
+because Icarus Verilog 13 loses some increments of the shared counter, but
+every failed check is printed and fails the test. The code memory and front
+end testbenches are not read by Icarus, so they run in Verilator with the
+cell models of `make gate-top` (section 5.1.3). Their flops start from the
+random initial state of the unit tests, so these runs check the function of
+the netlist but not its start from unknown values.
+
+The table below gives the simulator of every unit with a layout.
+
+| Unit | Testbench | Netlist runs | Reason |
+|------|-----------|--------------|--------|
+| Time base | `tb_timebase`, 10 tests | Icarus, unknown initial state | |
+| Event queue | `tb_evq`, 1 test | Icarus, unknown initial state | |
+| Code memory | `tb_codegen`, 4 tests, with the code generator's RTL | Verilator, random initial state | Icarus 13 has no associative arrays, which the testbench and its lane model package use |
+| Front end | `tb_fe`, the 6 tests at 4 sample bits | Verilator, random initial state | Icarus 13 reads neither the unpacked structs nor the assignment patterns with member names of the testbench. The 2-bit tests need a netlist of that width |
+| Host interface | `tb_host` | Not run | The testbench reads and forces signals inside the unit's RTL (ring state of the record writer, AXI4-Lite start logic, interrupt clear), which the netlist does not have. Icarus 13 also does not read its unpacked structs |
 
 The record register of the time base has no reset, so `o_rec` is unknown
 until the first record is written, while `o_rec_valid` is low. The wrapper
-counts these cycles and does not fail on them. The netlists are simulated
-without delays, so the run checks function, not timing. Clock buffers then
-switch in zero time, which is free of races only while every flop has the
-same number of buffers on its clock. In the netlist after clock tree
-synthesis of the first time base run, each of the 2,319 flops is four
-buffers from `i_clk`. The clock tree of the routed netlist in the table
-below was not counted in this way.
+counts these cycles and does not fail on them. Clock buffers switch in zero
+time, which is free of races only while every flop has the same number of
+buffers on its clock. In the netlist after clock tree synthesis of the first
+time base run, each of the 2,319 flops is four buffers from `i_clk`. The
+clock trees of routed netlists are not counted in this way.
 
-The table below gives the results of `make gate-timebase` on both
-netlists of the time base layout in section 5. The whole target took
-6 min 16 s.
+The results below were measured on 083af75 with `make gate-units`, which
+took 3 min 0 s with the Verilator models already built. Every netlist was
+the synthesized one, because no routed netlist was present, and every run
+printed that its routed netlist was not run. The code memory tests ran with
+seed 1. The routed time base netlist of the layout in section 5 passed the
+nine time base tests of its time in an earlier run of `make gate-timebase`,
+which took 6 min 16 s for both of its netlists. That netlist was not
+present for these runs.
 
-| Test | Checks | Synthesized netlist | Routed netlist |
-|------|-------:|---------------------|----------------|
-| `ticks` | 386 | Pass | Pass |
-| `lags` | 321 | Pass | Pass |
-| `late_start` | 136 | Pass | Pass |
-| `stop` | 172 | Pass | Pass |
-| `stream` | 296 | Pass | Pass |
-| `fifth` | 319 | Pass | Pass |
-| `random` | 50,829 | Pass | Pass |
-| `reset` | 410 | Pass | Pass |
-| `first_channel` | 204 | Pass | Pass |
+| Unit | Test | Simulator | Result on the synthesized netlist |
+|------|------|-----------|-----------------------------------|
+| Time base | `ticks`, `lags`, `late_start`, `stop`, `stream`, `stream_bound`, `fifth`, `random`, `reset`, `first_channel` | Icarus | Pass, all ten |
+| Event queue | `evq`, 12,000 events | Icarus | Pass |
+| Code memory | `lfsr`, `memory`, `wrap`, `save_restore` | Verilator | Pass, all four |
+| Front end | `playback`, `rf`, `reset_pairs`, `blank`, `hist`, `strobes` | Verilator | Pass, all six |
+
+#### 5.1.2 Whole design from unknown state
+
+`make gate-reset` runs the netlist of `make synth` in Icarus, for the build
+given by `FLOW_PARAMS` (`tb_top_gate`). Every flop and macro word starts
+unknown. Both resets are asserted together for 16 sample clocks, twice the
+eight of the specification, and then released. During the reset the ports
+that the specification closes must be low. From the first clock after reset,
+the testbench checks at every falling edge of the core clock that every
+valid and ready output of both AXI ports, `o_pb_ready` and `o_irq` are
+known, and at every falling edge of the sample clock that `o_pps` is known.
+After 2,000 core clocks it reads the ID register (`REG_ID`, `DGN_REG_ID` in
+the C header) and the PARAMS register over AXI4-Lite, and checks them
+against `ID_VALUE` and the build parameters. The target fails on any
+unknown output, a wrong value or a missing netlist.
+
+The whole default build has no netlist on the build machine, because
+`make synth` of the default build takes many processor hours. The target
+was therefore run on the smallest build that is synthesized whole,
+`FLOW_PARAMS="CHANNELS 8 STREAMS 1 SAMPLE_BITS 2 FFT_MAX 1024"`. Whether
+Icarus can hold the netlist of the default build has not been tried.
+
+RESULTS_RESET
+
+#### 5.1.3 Netlists in the top level
+
+`make gate-top` builds the default build in Verilator with the netlists of
+the time base, event queue, code memory, front end and host interface in
+place of their RTL, each the routed netlist where present and the
+synthesized one otherwise. It runs `gate_channel` (`dv/top/dgn_tests_gate.cpp`),
+which brings the design up, plays one GPS L1 C/A channel into the playback
+port for 560,000 instants and checks its readbacks and every record against
+the model, with at least two measurement records. The build is not part of
+`make test`.
+
+The platform's Verilog cell models are built from primitives that Verilator
+does not read. The target therefore writes behavioural models with Yosys
+(`read_liberty` and `write_verilog`) from the functions of the ASAP7 RVT
+Liberty files into the build folder. Flops come out as clocked processes and
+latches as level-sensitive ones. A probe in Verilator of `DFFHQx4`,
+`DFFHQNx1`, `DHLx1`, `DLLx1` and `DFFASRHQNx1` from these models gave the
+function of each cell. The only sequential cell in the synthesized netlists
+of the five units is `DFFHQx4`. The clock gates have no Liberty function
+and are left out, so a netlist that uses one fails to elaborate. The
+cross-unit checker is bound as in the other top-level builds, because it
+reads only the scheduler's internals. The command queue checker binds into
+the host interface's RTL and so has no instance in this build.
+
+`make gate-top` was run on 083af75 with `JOBS=2` on a loaded machine and
+passed. Every unit took its synthesized netlist. The test ran for 587,035
+core clocks and saw two measurement, two marker and three symbol records,
+all matching the model. The target took 19 min 7 s, of which Verilator took
+10 min 6 s to convert the design and the run about 1.5 min, with a peak of
+2.6 GB.
+
+Only the five units above are swapped in. The correlator lanes, scheduler,
+sample ring, lock unit, loop processor, acquisition input, FFT engine and
+detector keep their RTL. Their netlists were not built for this target,
+because their synthesis runs take up to two hours each (section 4) and the
+build machine was shared with layout work. The acquisition wrapper with its
+registers, the 1PPS block and the code memory arbiter are synthesized only
+with the top level, so they have no netlist of their own.
 
 ## 6 Limits
 
