@@ -155,13 +155,15 @@ the same cell count and slack on fe14fef as in its previous run. On 89f188e
 the scheduler was synthesized again, after the START range checks were added
 to its command engine, and on 5bb4e3f the loop processor, after the unused
 addend pipeline of its multiplier was removed, and the lock unit, after its
-counter clamp and resets. Since their rows were measured, the RTL of the
-acquisition input (one reset) and the lock unit (the room of the queue of
-held dumps, one 4-bit compare) has changed, so their rows are of the
-earlier commits named in them and were not measured on the current design.
-The time base, code memory, front end, event queue and host interface were
-synthesized again on 083af75 for the gate-level runs of section 5.1. The
-first three gave the cell counts and slacks of their earlier rows. The host
+counter clamp and resets. Since its rows were measured, the RTL of the
+acquisition input (one reset) has changed, so they are of the earlier
+commits named in them and were not measured on the current design. The time
+base, code memory, front end, event queue, host interface, lock unit, loop
+processor and sample ring were synthesized again on 083af75 for the
+gate-level runs of section 5.1, each in 46 s to 4 min 55 s. The time base,
+code memory, front end, loop processor and sample ring gave the cell counts
+and slacks of their earlier rows. The lock unit, with the room of its queue
+of held dumps, has 67,533 cells and 146.6 ps of slack at WC. The host
 interface, now with the AXI4-Lite start logic, R_STATUS.IDLE and the
 cancelled acquisition record, has 44,445 cells and the slack of its row of
 f54716c. The event queue grew by 796 cells and misses setup at WC by
@@ -185,6 +187,7 @@ queue was not analysed.
 | Front end | 33,705 | 516.4 | 564.4 | 995d58f | `make synth-unit UNIT=fe` |
 | Time base | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
 | Lock unit | 68,443 | 150.1 | 387.4 | 5bb4e3f | `make synth-unit UNIT=lock` |
+| Lock unit | 67,533 | 146.6 | 386.8 | 083af75 | `make synth-unit UNIT=lock` |
 | Loop processor | 83,396 | 559.0 | 585.8 | 5bb4e3f | `make synth-unit UNIT=loop` |
 | Host interface | 45,552 | 369.5 | 493.4 | f54716c | `make synth-unit UNIT=host` |
 | Host interface | 44,445 | 369.5 | 493.4 | 083af75 | `make synth-unit UNIT=host` |
@@ -700,13 +703,16 @@ all matching the model. The target took 19 min 7 s, of which Verilator took
 10 min 6 s to convert the design and the run about 1.5 min, with a peak of
 2.6 GB.
 
-Only the five units above are swapped in. The correlator lanes, scheduler,
-sample ring, lock unit, loop processor, acquisition input, FFT engine and
-detector keep their RTL. Their netlists were not built for this target,
-because their synthesis runs take up to two hours each (section 4) and the
-build machine was shared with layout work. The acquisition wrapper with its
-registers, the 1PPS block and the code memory arbiter are synthesized only
-with the top level, so they have no netlist of their own.
+Only the five units above are swapped in. A build that also took the
+netlists of the lock unit, loop processor and sample ring (215,032 more
+cells) was stopped after 40 minutes in Verilator's conversion on the loaded
+machine, before it had compiled, so it gave no result. The correlator lanes,
+scheduler, acquisition input, FFT engine and detector keep their RTL and
+were not synthesized for this target. The FFT engine alone took 2 hours 6
+minutes to synthesize (section 4), and the cross-unit checker reads signals
+inside the scheduler. The acquisition wrapper with its registers, the 1PPS
+block and the code memory arbiter are synthesized only with the top level,
+so they have no netlist of their own.
 
 ## 6 Limits
 
