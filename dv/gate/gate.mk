@@ -128,6 +128,27 @@ gate-reset:
 	    tail -4 $(GATE_RESET_WORK)/sim.log; \
 	    grep -q '^top_gate_reset: PASS' $(GATE_RESET_WORK)/sim.log && [ $$rc -eq 0 ]
 
+# The host interface netlist alone from unknown state, through reset and a
+# read of the ID register, for a machine on which the whole netlist does not
+# fit in Icarus
+.PHONY: gate-reset-host
+gate-reset-host:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow))
+	@test -s $(call gate_synth_netlist,host) \
+	    || { echo "gate: $(call gate_synth_netlist,host) is missing, run make synth-unit UNIT=host"; exit 1; }
+	@echo "gate reset host: netlist $(call gate_synth_netlist,host)"
+	@mkdir -p $(GATE_WORK)/reset_host
+	@echo '`timescale 1ns/1ps' > $(GATE_WORK)/timescale.v
+	$(call gate_netlist,host,$(call gate_synth_netlist,host),$(GATE_WORK)/reset_host/netlist.v)
+	$(IVERILOG) -g2012 -gno-assertions -s tb_host_reset -o $(GATE_WORK)/reset_host/sim.vvp \
+	    $(GATE_WORK)/timescale.v $(GATE_PKGS) rtl/host/dgn_host_pkg.sv dv/gate/dgn_host_gate.sv \
+	    dv/gate/tb_host_reset.sv $(GATE_WORK)/reset_host/netlist.v $(GATE_MACROS) $(GATE_CELLS)/*RVT*.v 2>&1 | \
+	    { grep -v 'sorry: ifnone with an edge-sensitive path' || true; }
+	@$(VVP) -n $(GATE_WORK)/reset_host/sim.vvp > $(GATE_WORK)/reset_host/sim.log 2>&1 && rc=0 || rc=$$?; \
+	    tail -3 $(GATE_WORK)/reset_host/sim.log; \
+	    grep -q '^host_reset: PASS' $(GATE_WORK)/reset_host/sim.log && ! grep -q 'CHECK FAILED' \
+	        $(GATE_WORK)/reset_host/sim.log && [ $$rc -eq 0 ]
+
 include dv/gate/gate_top.mk
 
 # -----------------------------------------------------------------------------
