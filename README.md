@@ -140,6 +140,7 @@ The targets below are run by hand and are not part of `.ci/run`.
 | `make pnr UNIT=<unit>` | place and route of one unit, with slack at both corners, DRC count and area |
 | `make gate-units` | the unit tests of the time base and event queue on their synthesized netlists, and on their routed netlists where present, in Icarus Verilog (`make gate-<unit>` for one unit) |
 | `make gate-reset` | the netlist of `make synth` from unknown state through both resets, with every control output checked and the ID register read, in Icarus Verilog |
+| `make gate-reset-host` | the host interface netlist from unknown state through reset, with its handshake outputs checked and the ID register read, in Icarus Verilog |
 | `make gate-top` | the single-channel test `gate_channel` on the default build with the netlists of the time base, event queue, code memory, front end and host interface in place of their RTL, in Verilator |
 | `make test-powerup-sweep` | the tracking power-up test with initial-state seeds 5 to 40, the idle power-up test from seeds 9, 17, 25 and 33, and the reset tests with seeds 2 to 5 |
 

@@ -665,12 +665,33 @@ against `ID_VALUE` and the build parameters. The target fails on any
 unknown output, a wrong value or a missing netlist.
 
 The whole default build has no netlist on the build machine, because
-`make synth` of the default build takes many processor hours. The target
-was therefore run on the smallest build that is synthesized whole,
-`FLOW_PARAMS="CHANNELS 8 STREAMS 1 SAMPLE_BITS 2 FFT_MAX 1024"`. Whether
-Icarus can hold the netlist of the default build has not been tried.
+`make synth` of the default build takes many processor hours. The smallest
+build that is synthesized whole was therefore synthesized on 083af75 with
+`make synth FLOW_PARAMS="CHANNELS 8 STREAMS 1 SAMPLE_BITS 2 FFT_MAX 1024"
+FLOW_JOBS=2`. Yosys wrote its netlist of 2,483,368 cells after 1 hour 53
+minutes, with 4,569 s of processor time and a peak of 4.8 GiB. The flow
+steps after it peaked at 6.4 GiB, and the timing of that netlist was stopped
+before its report to free memory, so the run has no slack figures. In all,
+the target used 4,670 s of processor time.
 
-RESULTS_RESET
+`make gate-reset` did not pass on this netlist, because Icarus could not
+hold it. The compiler (`ivl`) was stopped by the kernel for lack of memory
+twice while elaborating the netlist, at 9.0 GiB and at 14.4 GiB resident,
+beside a routing run of 8.6 GiB on the shared 24 GiB machine. The check of the
+whole design from unknown state has therefore not been made. Whether Icarus
+can hold this netlist on a machine of its own has not been tried.
+
+In its place `make gate-reset-host` runs the synthesized host interface
+netlist alone in Icarus (`tb_host_reset`), with every flop and macro word
+unknown and the core reset asserted for 64 clocks. Every input is held at
+zero. The wrapper of section 5.1.1 checks the handshake outputs and `o_irq`
+at every falling edge after reset, the ports that the specification closes
+must be low during the reset, and after 2,000 clocks an AXI4-Lite read of
+`REG_ID` must return `ID_VALUE` with OKAY. It passed on 083af75 in 24 s. With
+the reset left deasserted in a copy of the testbench, the wrapper failed on
+unknown handshake outputs, as it must. The 1PPS output, the valid and ready
+outputs of the other units and the PARAMS register are not checked by this
+run.
 
 #### 5.1.3 Netlists in the top level
 
@@ -701,7 +722,7 @@ passed. Every unit took its synthesized netlist. The test ran for 587,035
 core clocks and saw two measurement, two marker and three symbol records,
 all matching the model. The target took 19 min 7 s, of which Verilator took
 10 min 6 s to convert the design and the run about 1.5 min, with a peak of
-2.6 GB.
+2.5 GiB.
 
 Only the five units above are swapped in. A build that also took the
 netlists of the lock unit, loop processor and sample ring (215,032 more
