@@ -67,7 +67,7 @@ is not yet run says so in its row.
        until sync. The search takes off the secondary chip that the replica
        already carries at the channel's own index.
      - lock_bitsync, lock_secsync_long, lock_secsync_short,
-       lock_secsync_index, loop_closed, top_r5
+       lock_secsync_index, loop_closed, top_r5_r9_sync_pending_pilot_half
    * - R6
      - A dump just before a tick gives C/N0 and lock fields that depend on
        whether the lock unit has processed the dump yet.
@@ -97,7 +97,7 @@ is not yet run says so in its row.
      - serious
      - The data prompt dumps on its own count of code periods as separate
        events.
-     - lane_pair, top_r9
+     - lane_pair, top_r5_r9_sync_pending_pilot_half
    * - R10
      - A channel started before a tick whose marker was written latches that
        tick, so its record follows the marker.
@@ -177,8 +177,9 @@ Each is entered with its outcome on the design as it stands.
        acq_stream_overrun, top_acq_s5 (three codes, five bins, live-rate
        playback), top_acq_s5_live (32 codes, 21 bins, RF port, long run),
        top_acq_stream (streamed search of two codes and two bins with two
-       streamed dwells, live-rate playback), top_acq_overrun (streamed search
-       held back by a full acquisition ring)
+       streamed dwells, live-rate playback, long run), top_acq_dwell_streamed
+       (streamed dwell of three bins, live-rate playback), top_acq_overrun
+       (streamed search held back by a full acquisition ring)
    * - S6
      - One disabled stream holds back the epoch markers of every channel.
      - serious

@@ -239,8 +239,8 @@ void t_acq_stream(Env& e) {
 // records, which the host then leaves full. The next job streams eight codes
 // of 17 blocks of 4,096 points each. Its first record cannot be written, the
 // search stalls, the snapshot fills and the input stops reading, while
-// playback at the live rate and without backpressure goes on. The writer then
-// laps the reader. The host drains the ring only once W is past every point
+// playback without backpressure goes on at one instant per clock. The writer
+// then laps the reader. The host drains the ring only once W is past every point
 // at which a reader held back after up to four codes would have been
 // overrun.
 void t_acq_overrun(Env& e) {
@@ -301,6 +301,9 @@ void t_acq_overrun(Env& e) {
     const auto old = a.drain(true, 4);
     expect(old.size() == 4, std::to_string(old.size()) + " records of the first job left in the ring, expected four");
   };
+  // Playback goes on at one instant per clock, which laps the held reader
+  // four times sooner than the live rate and checks the same records
+  b.pb_mode = Bench::PbMode::kFull;
   const uint64_t watchdog = b.cycle + 3000000;
   for (;;) {
     b.run(10000);
@@ -394,6 +397,50 @@ void t_acq_overrun(Env& e) {
   e.finish();
 }
 
+// Streamed dwell of a search in one block: one code with K = 1 and VK = 65
+// at N = 1,024, whose VK N of 66,560 points exceeds the snapshot, so the
+// dwell takes its three bins in one group of 65 blocks streamed through it.
+// The dwell's start is checked against the capture rules and every record
+// against the model, as in the streamed job of top_acq_stream, at the live
+// rate of one instant every four clocks.
+void t_acq_dwell_streamed(Env& e) {
+  Bench& b = e.b();
+  Acq a(e);
+  const double fs = 1.1e6;
+  a.fs_ = fs;
+  acq_bringup(e, a);
+  SignalSource src(b.params, 471, 2.0);
+  src.set_sample_rate(fs);
+  const double doppler = 700.0;
+  const SignalSpec sig = gps_signal(11, fs, doppler, 48.0, 300.0);
+  src.add(sig);
+  b.source = &src;
+  a.stream(0);
+  e.feed(3000);
+
+  JobSpec j;
+  j.size = 0;
+  j.k = 1;
+  j.verify = true;
+  j.vk = 65;
+  j.bins = 5;
+  j.bin0 = -2;
+  j.ratio = ratio_for(1024, fs);
+  j.thresh = 16 * 256;
+  j.vthresh = 16 * 256;
+  j.codes = {gps_code(11, 90)};
+  b.wr(kAcq + kAcqCmd, kCmdFlush);
+  a.program(j);
+  expect(!a.job_.stream_search() && a.job_.stream_verify(), "the job does not stream its dwell alone");
+  const uint32_t go = a.go();
+  expect((go & kStBusy) && !(go & kStRefused), "GO of the streamed dwell not accepted: ACQ_STATUS " + hex(go));
+  const uint32_t st = a.wait_end(2000000, Acq::Feed::kPlaybackEvery4, 20000);
+  const auto recs = finish_streamed(a, st, "streamed dwell");
+  a.expect_found(recs, a.truth(sig, 0), "streamed dwell");
+  expect_dwell(a, recs, 0, doppler, "streamed dwell");
+  e.finish();
+}
+
 // =============================================================================
 // Registration
 // =============================================================================
@@ -402,6 +449,7 @@ struct Register {
     auto& t = extra_tests();
     t["acq_stream"] = {t_acq_stream, 4000000};
     t["acq_overrun"] = {t_acq_overrun, 4000000};
+    t["acq_dwell_streamed"] = {t_acq_dwell_streamed, 3000000};
   }
 } register_stream_tests;
 

@@ -284,10 +284,12 @@ void t_acq_handover(Env& e) {
   e.quiesce();
   const uint64_t w = a.wblock(0);
   ChanSetup c = handover_channel(0, 9, *v, kFs4, 2048, w * 1024);
-  e.ticks((a.n0(0) + w * 1024 + 100000) & ~uint64_t(7), 524288);
+  const uint64_t tick0 = (a.n0(0) + w * 1024 + 100000) & ~uint64_t(7);
+  e.ticks(tick0, 524288);
   e.configure(c);
   e.start(c);
-  e.feed(1700000);
+  // Past the third tick by eight blocks
+  e.feed(tick0 + 2 * 524288 + 8192 - b.pb_taken);
   e.quiesce();
   e.check_readback(0);
   e.finish();

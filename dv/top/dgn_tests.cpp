@@ -468,8 +468,10 @@ void t_oversub(Env& e) {
     start_sat(e, s);
     e.prefix_channels.insert(k);
   }
-  // Every channel on one stream at one sample per clock asks for n channel-samples per clock
-  e.feed(400 * 1024);
+  // Every channel on one stream at one sample per clock asks for n channel-samples per clock.
+  // At 64 they fall behind by about three blocks in four, past the usable
+  // depth of 160 blocks after about 215 blocks.
+  e.feed(300 * 1024);
   b.pb_mode = Bench::PbMode::kOff;
   b.run(200000);
   uint32_t overrun[4] = {};
@@ -521,7 +523,9 @@ void t_r2(Env& e) {
   c.setup.start_block = uint32_t(w2 - 155);
   align(c.setup, src, 1, b.model.stream_start(0) + (w2 - 155) * 1024);
   start_sat(e, c);
-  e.feed(400000);
+  // Channel 1 catches up from 155 blocks behind, which the readbacks against
+  // the model show, and both channels track on
+  e.feed(120000);
   e.quiesce();
   e.check_readback(0);
   e.check_readback(1);
@@ -691,75 +695,6 @@ void t_r7(Env& e) {
   e.check_readback(2);
   e.feed(520000);
   e.finish();
-}
-
-// R9: pair with 20 ms pilot integration and shorter data symbols
-void t_r9(Env& e) {
-  Bench& b = e.b();
-  bringup(e);
-  SignalSource src(b.params, 131, 1.5);
-  const double fs = 4.092e6;
-  src.set_sample_rate(fs);
-  b.source = &src;
-  Sat s;
-  SignalSpec& g = s.sig;
-  g.stream = 0;
-  g.primary[0] = random_code(1023, 501);
-  g.primary[1] = random_code(1023, 502);
-  g.secondary[0] = random_code(20, 503);
-  g.secondary[1] = random_code(10, 504);
-  g.pair = true;
-  g.cn0_dbhz = 52.0;
-  g.chips_per_sample = 0.25;
-  g.code_phase = 0.0;
-  g.doppler = 0.0;
-  g.data_bits = {1, -1, -1, 1, -1, 1, 1, 1, -1, -1, 1, -1, 1, -1};
-  g.data_periods = 10;
-  ChanSetup& c = s.setup;
-  c.ch = 0;
-  c.pair = true;
-  c.L = 1023;
-  c.M = 20;
-  c.D = 10;
-  c.memory[0] = c.memory[1] = true;
-  c.mem_base[0] = 3000;
-  c.mem_base[1] = 3100;
-  c.sec_base[0] = 3200;
-  c.sec_base[1] = 3201;
-  c.sec_len[0] = 20;
-  c.sec_len[1] = 10;
-  c.code_rate = kCodeRate4;
-  c.loop_lock = gps_loop(4092, true, 2, 2, 0, 10);
-  c.loop_lock[3] |= 4u;
-  e.load_bits(3000, g.primary[0]);
-  e.load_bits(3100, g.primary[1]);
-  e.load_bits(3200, g.secondary[0]);
-  e.load_bits(3201, g.secondary[1]);
-  src.add(g);
-  e.stream_enable(0);
-  e.feed(2048);
-  e.quiesce();
-  align(c, src, 0, b.model.stream_start(0) + b.model.stream_wblock(0) * 1024);
-  start_sat(e, s);
-  e.feed(900000);
-  e.quiesce();
-  // Symbols against the transmitted bits
-  e.drain();
-  e.finish();
-  expect(e.symbol_seen >= 18, "too few symbols");
-  unsigned good = 0, total = 0;
-  for (size_t k = 3; k < e.symbol_log.size(); ++k) {
-    const Record& r = e.symbol_log[k];
-    const uint64_t first = r.w[1];
-    const double chips = src.code_chips(0, double(first + b.model.stream_start(0))) + 1.0;
-    const uint64_t period = uint64_t(chips / 1023.0);
-    const int bit = g.data_bits[(period / 10) % g.data_bits.size()];
-    const int32_t si = int32_t(uint32_t(r.w[2]));
-    ++total;
-    if ((si > 0) == (bit > 0)) ++good;
-  }
-  std::printf("symbols matching transmitted bits: %u of %u (sign ambiguity allowed)\n", good, total);
-  expect(good == total || good == 0, "symbols do not follow the transmitted bits");
 }
 
 // R10: channel started at a block before an arrived tick
@@ -999,10 +934,12 @@ void t_corner(Env& e) {
   align(c.setup, src, 1, b.model.stream_start(0) + b.model.stream_wblock(0) * 1024);
   start_sat(e, a);
   start_sat(e, c);
-  e.feed(40000);
+  // Past tick 0 by four blocks, so both channels write its record
+  e.feed(16384 + 4096 - b.pb_taken);
   e.quiesce();
   e.check_readback(a.setup.ch);
   e.finish();
+  expect(e.meas_seen >= 2 && e.marker_seen >= 1, "tick 0 without a record of each channel and its marker");
 }
 
 // R1 and the capacity target: 64 channels for 20 ms at 81.84 or 40.92 Msps
@@ -1061,7 +998,6 @@ const TestMap& registry() {
       {"r6_light", {t_r6_light, 3000000}},
       {"r6_heavy", {t_r6_heavy, 6000000}},
       {"r7", {t_r7, 6000000}},
-      {"r9", {t_r9, 6000000}},
       {"r10", {t_r10, 6000000}},
       {"core_reset", {t_core_reset, 3000000}},
       {"sample_reset", {t_sample_reset, 3000000}},

@@ -146,7 +146,7 @@ void t_boc_codes(Env& e) {
     bool pair, cosine, memory[2];
   };
   const Kind kinds[6] = {{false, false, {false, false}}, {false, false, {true, false}}, {true, false, {false, true}},
-                         {false, true, {false, false}},  {false, true, {true, false}},  {true, true, {false, false}}};
+                         {false, true, {false, false}},  {false, true, {true, false}},  {true, true, {false, true}}};
   std::vector<Sat> sats;
   for (int k = 0; k < 6; ++k) {
     const Kind& kind = kinds[k];

@@ -1,6 +1,7 @@
 // =============================================================================
 // dgn_tests_fe.cpp : pulse blanking, bit histogram and 1PPS tests
 // =============================================================================
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -303,7 +304,11 @@ void t_hist(Env& e) {
     expect(b.rd(hist_reg(s, kHistCtrl)) == (1u | (plan[s].length << 16)), "HIST_CTRL reads back wrong");
   }
   expect(b.rd(hist_reg(0, kHistStatus)) == 0, "HIST_STATUS not zero before the first window");
-  e.feed(70000);
+  // Every stream's first window and then some: 70,000 instants with the
+  // 65,535-instant window of stream 3, fewer in a build without it
+  unsigned longest = 0;
+  for (int s = 0; s < streams; ++s) longest = std::max(longest, plan[s].length);
+  e.feed(longest + 4465);
   b.run(50);
 
   // No window completes while no instant is taken, with the host idle or reading
@@ -347,8 +352,9 @@ void t_hist(Env& e) {
   std::vector<std::pair<int, HistRead>> reads;
   unsigned retries = 0;
   // A window of one instant completes faster than the host can read it, so
-  // the stream with LENGTH 0 is left out while instants flow
-  for (int k = 0; k < 40; ++k) {
+  // the stream with LENGTH 0 is left out while instants flow. Ten reads a
+  // stream.
+  for (int k = 0; k < 10 * streams; ++k) {
     const int s = k % streams;
     if (s == 2) continue;
     reads.push_back({s, e.hist_read(s)});
@@ -386,7 +392,7 @@ void t_hist(Env& e) {
   b.rf_mode = Bench::RfMode::kFull;
   reads.clear();
   retries = 0;
-  for (int k = 0; k < 24; ++k) {
+  for (int k = 0; k < 6 * streams; ++k) {
     b.run(3000);
     const int s = k % streams;
     if (s == 2) continue;

@@ -50,9 +50,13 @@ else
 TOP_RTL      := $(shell python3 $(TOP_ROOT)/scripts/flist.py --root $(TOP_ROOT)/rtl rtl/dgn.f || echo __file_list_error__)
 endif
 
-# Builds, shared by the tests: the default and both ends of every parameter
+# Builds, shared by the tests: the default and both ends of every parameter.
 # Mutant rows set VERILATOR_CXXOPT=-O0, which their short runs repay in
-# compile time; make test keeps -O2.
+# compile time; make test keeps -O2. A build of 16 channels, two streams and
+# FFT_MAX 4,096 took about 13% less processor time a clock than the default
+# build (8 channels and one stream 28%), so the tests that could run on it
+# would have saved less than its compile of about 245 s, and they stay on the
+# default build.
 TOP_CXXOPT      := $(or $(VERILATOR_CXXOPT),-O2)
 # The two corner builds run only short tests, so they are not optimized
 TOP_CXXOPT_default := $(TOP_CXXOPT)
@@ -63,14 +67,13 @@ TOP_CFG_min     := CHANNELS=8 STREAMS=1 SAMPLE_BITS=2 FFT_MAX=1024
 TOP_CFG_max     := CHANNELS=128 STREAMS=4 SAMPLE_BITS=4 FFT_MAX=8192
 
 # Tests of the default set, within about five minutes on eight cores
-TOP_TESTS := regs gps_l1 multi pair_boc tick_all epoch_swap nco_write abort_dma \
-             overrun oversub r2 r6_light r6_heavy r7 r9 r10 core_reset sample_reset \
-             ring_errors corner r5 pair_codes rf_sums dll_sweep lol_fade lol_step sync_pending \
-             index cmdq_full axil_order axil_split tick5 s2 blank blank_rf blank_edge hist pps backlog
+TOP_TESTS := regs gps_l1 multi tick_all epoch_swap nco_write abort_dma \
+             overrun oversub r2 r6_light r6_heavy r7 r10 core_reset sample_reset \
+             ring_errors corner pair_codes rf_sums dll_sweep \
+             index cmdq_full axil_order axil_split s2 blank_rf blank_edge hist pps backlog
 TOP_TESTS += pps_playback start_ticks_off
-TOP_TESTS += lol_pilot pilot_half
 TOP_TESTS += acq_rate acq_gps acq_codes acq_half acq_handover acq_s5 acq_track acq_dma acq_errors \
-             acq_resets acq_regs acq_r3 acq_r4 acq_evict acq_overrun acq_stream
+             acq_resets acq_regs acq_r3 acq_r4 acq_evict acq_overrun acq_dwell_streamed
 # Review cases without a test of their own elsewhere
 TOP_TESTS += review_s6 review_half_rate
 # Tests aimed at the cover points
@@ -85,6 +88,8 @@ TOP_TESTS += spec_cfg_limits spec_start spec_prompt spec_lock spec_loop spec_nco
 TOP_TESTS += ring_drain
 # START code positions against the configured code
 TOP_TESTS += start_checks
+# Pull-in, sync and loss of lock, each run shared by tests of one stream
+TOP_TESTS += lol_fade_step_pilot r5_r9_sync_pending_pilot_half
 # Longer runs, outside the default set
 TOP_TESTS_LONG := r1 capacity rf_live
 TOP_TESTS_LONG += acq_s5_live
@@ -92,6 +97,14 @@ TOP_TESTS_LONG += acq_s5_live
 # RTL: seeds 1000 and 1001, 1,500 ms each, records and readbacks checked word
 # for word against the model
 TOP_TESTS_LONG += accuracy
+# Runs whose checks need several ticks, which come at least 524,288 instants
+# apart: six for the tick queue of tick5, three in the pulses of blank, and
+# five for the secondary sync of the BOC pair test pair_boc after its pull-in
+TOP_TESTS_LONG += tick5 blank pair_boc
+# A streamed search of 68 block durations at the live rate and its timing
+# against the blocks captured. Its streamed dwells are checked in make test
+# by acq_dwell_streamed.
+TOP_TESTS_LONG += acq_stream
 
 TESTS      += $(addprefix top_,$(TOP_TESTS)) top_corner_min top_corner_max top_hist_min top_map_min model_selftest model_accuracy
 TESTS      += top_acq_fft1024

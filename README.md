@@ -253,9 +253,9 @@ also named in `dv/known_issues.txt`.
   PLL takes about 200 ms to set phase lock again, because the FLL opposes
   the PLL's proportional path. This is the programmed behaviour, and the
   specification gives the settling root and the setting that avoids it
-  (FLL_BW_AID at a quarter of PLL_BW or less). The data-channel loss-of-lock
-  tests keep 8 Hz and a loss-of-lock count of 30, and the pilot test
-  `top_lol_pilot` uses 2 Hz and a count of 10.
+  (FLL_BW_AID at a quarter of PLL_BW or less). The data channels of the
+  loss-of-lock test `top_lol_fade_step_pilot` keep 8 Hz and a loss-of-lock
+  count of 30, and its pilot uses 2 Hz and a count of 10.
 - A tick or data dump of a channel whose dump waits for a secondary-code
   search waits at the head of the event queue.
 - Only the time base has a layout that meets every check (`make pnr
@@ -450,8 +450,9 @@ also named in `dv/known_issues.txt`.
   with FFT_MAX 8,192, fewer when a block is too short for half-block passes),
   so it lasts codes times ceil(B / G) times K block durations. A streamed
   dwell takes its three bins in one group of VK blocks. `top_acq_stream`
-  runs two codes of seven bins with K = 17 in 68.2 block durations for 68
-  blocks, then a half-block search in groups of two in 34.3 for 34.
+  (a long run, outside `make test`) runs two codes of seven bins with
+  K = 17 in 68.2 block durations for 68 blocks, then a half-block search in
+  groups of two in 34.3 for 34.
 - The top-level acquisition tests run a 32-code search with twelve signals
   present, whose twelve candidates all wait in the queue before the first
   dwell ends (review R3, `top_acq_r3`), and dwells of codes that have left
