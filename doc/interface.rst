@@ -975,7 +975,12 @@ the instant with its input index. Every enabled stream has a sample at every
 tick.
 
 At a tick's arrival the time base takes the set of channels that are active
-and whose stream is enabled. Each such channel must latch the tick. A
+and whose stream is enabled with a start index n0 at or before the tick. Each
+such channel must latch the tick. A channel being started counts as active
+from the clock in which START takes its next tick, so a tick that arrives
+before the channel is active still has the channel in its set. A tick behind
+the index at enable can arrive after a stream has started past it, and the
+channels of that stream, which skip the tick at START, are not in its set. A
 measurement record is written for every tick latch, with the lock fields the
 lock unit appended. The epoch marker of tick k follows the last measurement
 record of tick k when every channel of its set has latched the tick or has

@@ -319,6 +319,7 @@ module dgn_sched
   blk_t      start_block;
   logic      start_hold;
   stream_t   start_stream;
+  logic      start_join;
   logic      err_cmd_push;
   err_info_t err_cmd_info;
   logic      err_cmd_busy;
@@ -368,6 +369,7 @@ module dgn_sched
       .o_start_block       (start_block),
       .o_start_hold        (start_hold),
       .o_start_stream      (start_stream),
+      .o_start_join        (start_join),
       .o_chctl_valid       (o_chctl_valid),
       .i_chctl_ready       (i_chctl_ready),
       .o_chctl             (o_chctl),
@@ -671,7 +673,8 @@ module dgn_sched
   // ===========================================================================
   // Status outputs
   // ===========================================================================
-  assign o_active    = active_r;
+  // The time base counts a channel in START as active from its tick read.
+  assign o_active    = active_r | (start_join ? CHANNELS'(1) << do_index : '0);
   assign o_ch_stream = stream_r;
 
   always_comb begin
@@ -745,6 +748,17 @@ module dgn_sched
   a_block_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wb_commit && do_start))
   else $error("dgn_sched: START and write-back commit in one clock");
+
+  a_join_inactive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_join |-> !active_r[do_index])
+  else $error("dgn_sched: START joined the tick set of an active channel");
+
+  a_join_until_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_join && do_start |=> active_r[$past(
+      do_index
+  )])
+  else $error("dgn_sched: channel out of the tick set between its START and activation");
 
   a_wb_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

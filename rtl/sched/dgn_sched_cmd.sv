@@ -62,6 +62,7 @@ module dgn_sched_cmd
     output blk_t    o_start_block,
     output logic    o_start_hold,
     output stream_t o_start_stream,
+    output logic    o_start_join,
 
     // Broadcast, readback and refusal
     output logic                   o_chctl_valid,
@@ -243,12 +244,14 @@ module dgn_sched_cmd
   // the tick period is far longer than the wait for a stream start.
   blk_t         wblock;
   blk_t         start_block_r;
+  logic         tick_on_r;
   sidx_t        tick_index_r;
   logic  [15:0] tick_num_r;
   sidx_t        tick_sidx_r;
   sidx_t        start_index;
   logic  [ 1:0] decim;
   logic  [31:0] block_offset;
+  logic         tick_skip;
 
   always_comb begin
     wblock      = '0;
@@ -264,10 +267,12 @@ module dgn_sched_cmd
   end
 
   assign block_offset = i_cmd.shadow[SH_START_BLOCK] - wblock[31:0];
+  assign tick_skip    = i_next_tick_index < start_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_block_r <= '0;
+      tick_on_r     <= 1'b0;
       tick_index_r  <= '0;
       tick_num_r    <= '0;
       tick_sidx_r   <= '0;
@@ -275,7 +280,8 @@ module dgn_sched_cmd
       if (state_r == ST_START_BLOCK) begin
         start_block_r <= i_cmd.start_at_block ?
             wblock + {{(BLK_W - 32) {block_offset[31]}}, block_offset} : wblock;
-        if (i_next_tick_index < start_index) begin
+        tick_on_r <= i_tick_enable;
+        if (tick_skip) begin
           tick_index_r <= i_next_tick_index + SIDX_W'(i_tick_period);
           tick_num_r   <= i_next_tick_num + 16'd1;
         end else begin
@@ -284,8 +290,8 @@ module dgn_sched_cmd
         end
       end
       if (state_r == ST_START_TICK) begin
-        tick_sidx_r <= i_tick_enable ? (tick_index_r - start_index) >> decim : '1;
-        if (!i_tick_enable) begin
+        tick_sidx_r <= tick_on_r ? (tick_index_r - start_index) >> decim : '1;
+        if (!tick_on_r) begin
           tick_num_r <= '0;
         end
       end
@@ -295,6 +301,19 @@ module dgn_sched_cmd
   assign o_start_block  = start_block_r;
   assign o_start_hold   = (state_r == ST_START_TICK);
   assign o_start_stream = stream;
+
+  // Tick set membership before activation
+  // The time base takes a tick's set at its arrival, and the channel is active
+  // only after the context write. From the tick read on, the channel is put in
+  // the set of every tick that arrives. A skipped tick lies before the stream
+  // start, and the time base leaves the channel out of its set.
+  always_comb begin
+    case (state_r)
+      ST_START_BLOCK:              o_start_join = i_tick_enable;
+      ST_START_TICK, ST_CTX_WRITE: o_start_join = tick_on_r;
+      default:                     o_start_join = 1'b0;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Context writes
@@ -469,6 +488,16 @@ module dgn_sched_cmd
   a_check_for_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_CHECK |-> op == CMD_START)
   else $error("dgn_sched_cmd: a command other than START in the rate check");
+
+  a_join_in_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_join |-> op == CMD_START && !i_active[index])
+  else $error("dgn_sched_cmd: tick set joined outside a START or by an active channel");
+
+  a_join_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_join && !o_do_start && i_tick_enable |=> o_start_join || !i_tick_enable)
+  else $error("dgn_sched_cmd: channel left the tick set before it became active");
 
   a_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

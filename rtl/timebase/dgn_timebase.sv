@@ -74,9 +74,19 @@ module dgn_timebase
   logic                    arrive;
   logic                    enabled_r;
   logic  [   CHANNELS-1:0] tick_set;
-  logic  [MAX_STREAMS-1:0] running_wide;
+  logic  [    STREAMS-1:0] sampled;
+  logic  [MAX_STREAMS-1:0] sampled_wide;
 
-  assign running_wide = MAX_STREAMS'(i_stream_running);
+  // A tick behind the index at enable can arrive after a stream has started
+  // past it. That stream has no sample at the tick, so its channels are left
+  // out of the set.
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      sampled[s] = i_stream_running[s] && (next_index_r >= i_stream_start_index[s]);
+    end
+  end
+
+  assign sampled_wide = MAX_STREAMS'(sampled);
 
   // The sequence restarts from TICK_PHASE whenever ticks are enabled, and
   // after reset with ticks already enabled.
@@ -84,7 +94,7 @@ module dgn_timebase
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      tick_set[c] = i_active[c] && running_wide[i_ch_stream[c]];
+      tick_set[c] = i_active[c] && sampled_wide[i_ch_stream[c]];
     end
   end
 
@@ -497,6 +507,25 @@ module dgn_timebase
                    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
       o_rec
   ));
+
+  a_set_sampled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   arrive |-> (tick_set & ~sampled_channels()) == '0)
+  else $error("dgn_timebase: a tick's set holds a channel whose stream has no sample at the tick");
+
+  function automatic logic [CHANNELS-1:0] sampled_channels();
+    logic [CHANNELS-1:0] channels;
+    for (int c = 0; c < CHANNELS; c++) begin
+      channels[c] = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (32'(i_ch_stream[c]) == s && i_stream_running[s] &&
+            i_stream_start_index[s] <= next_index_r) begin
+          channels[c] = 1'b1;
+        end
+      end
+    end
+    return channels;
+  endfunction
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)

@@ -459,13 +459,6 @@ also named in `dv/known_issues.txt`.
   produces wrong chips. LFSR codes were not measured above 31/32 chip per
   sample, where the generator's short chunk at a period end may also hold a
   lane.
-- START takes the channel's next tick from the time base at least two clocks
-  before the channel becomes active. A tick that arrives in those clocks is
-  latched by the channel, but the channel is not in the tick's set, against
-  the START rule of the specification. Its latch is written if the tick's
-  marker is not yet out and is otherwise dropped without any mark in the
-  marker. This was found by reading the scheduler and the time base, and no
-  test places a tick arrival in those clocks.
 - With blanking enabled, the last 15 instants before a pause in playback
   reach the stream only when the next beats arrive.
 - The power-up rule of the async FIFOs, both resets for eight clocks of the
