@@ -222,6 +222,20 @@ module tb_sched #(
   // Stale write-back requested for a channel's next finished block
   bit     stale_mark[CHANNELS];
 
+  // Tick arrivals placed around a START, with the channel's place in the set.
+  // The time base leaves out a channel whose stream starts after the tick.
+  typedef struct {
+    int          at;
+    logic [15:0] num;
+    bit          member;
+  } arrival_t;
+
+  // Next tick as START reads it
+  sidx_t       tick_hist_index;
+  logic [15:0] tick_hist_num;
+  sidx_t       read_tick_index;
+  logic [15:0] read_tick_num;
+
   // Commands
   cmd_t   cmd_q[$];
   bit     head_new;
@@ -382,8 +396,8 @@ module tb_sched #(
     int          s;
     s      = int'(m_cfg[int'(c.channel)].stream);
     n0     = stream_start[s];
-    tick   = tick_index;
-    number = tick_num;
+    tick   = read_tick_index;
+    number = read_tick_num;
     if (tick < n0) begin
       tick   = tick + sidx_t'(tick_period);
       number = number + 16'd1;
@@ -609,6 +623,14 @@ module tb_sched #(
   end
 
   task automatic monitor();
+    // START reads the next tick one clock before it holds the release point
+    if (dut.start_hold) begin
+      read_tick_index = tick_hist_index;
+      read_tick_num   = tick_hist_num;
+    end
+    tick_hist_index = tick_index;
+    tick_hist_num   = tick_num;
+
     // Loop results take effect one clock after they are taken
     foreach (upd_delay[0][i]) apply_result(upd_delay[0][i]);
     upd_delay[0] = upd_delay[1];
@@ -1569,6 +1591,140 @@ module tb_sched #(
     for (int t = 0; t < STREAMS; t++) w_period[t] = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Tick arrivals around START
+  // ---------------------------------------------------------------------------
+  // A tick arrives at each clock from before START reads the next tick to after
+  // the channel is active. In the skip trials the next tick lies before the
+  // stream start, and in the catch-up trials the tick after it arrives in the
+  // next clock. In the loaded trials the lanes are held and let go near the
+  // context write, so dispatch reads delay the activation. Every arrival must
+  // hold the channel in its set exactly when the tick is the one START took or
+  // a later one.
+  task automatic start_tick_trial(input int c, input int kind, input int offset,
+                                  input int release_offset, ref int covered[3][16],
+                                  ref int longest);
+    arrival_t    arrivals[$];
+    int          clock;
+    int          read;
+    int          activation;
+    int          window;
+    logic [15:0] taken;
+    sidx_t       n0;
+    int          s;
+
+    s  = int'(m_cfg[c].stream);
+    n0 = stream_start[s];
+    tick_num   <= ($urandom_range(0, 3) == 0) ? 16'hffff : 16'($urandom);
+    tick_index <= (kind == 0) ? n0 + sidx_t'(8 * rand_range(0, 4000)) : n0 - 48'd8;
+    cycles(2);
+    if (release_offset >= 0) begin
+      for (int l = 0; l < LANES; l++) lane_block[l] = 1'b1;
+      cycles(600);
+    end
+
+    // Clock n is the one that ends at the n-th edge after the START is queued
+    clock      = 0;
+    read       = -1;
+    activation = -1;
+    push(make_cmd(CMD_START, c, start_words(m_cfg[c], w_now[s] + 38'd50), 1'b1));
+    while (cmd_q.size() > 0 || clock < offset + 2) begin
+      @(posedge clk);
+      clock++;
+      if (dut.start_hold && read < 0) read = clock - 1;
+      if (ch_status[c].active && activation < 0) activation = clock;
+      if (clock == offset || (kind == 2 && clock == offset + 1)) begin
+        arrival_t a;
+        a.at       = clock;
+        a.num      = tick_num;
+        a.member   = active[c] && tick_index >= n0;
+        arrivals.push_back(a);
+        tick_index <= tick_index + sidx_t'(tick_period);
+        tick_num   <= tick_num + 16'd1;
+      end
+      if (release_offset >= 0 && clock >= release_offset) begin
+        for (int l = 0; l < LANES; l++) lane_block[l] = 1'b0;
+      end
+      if (clock > 4000) $fatal(1, "START trial did not finish");
+    end
+    for (int l = 0; l < LANES; l++) lane_block[l] = 1'b0;
+
+    // Readback compares the taken tick with the model's
+    push(make_cmd(CMD_READBACK, c, '0, 1'b0));
+    drain_commands(4000);
+    `CHK(read > 0 && activation > read, "START tick read and activation seen")
+    taken  = m_ctx[c].arch.next_tick_num;
+    window = activation - read;
+    if (window > longest) longest = window;
+    foreach (arrivals[i]) begin
+      bit member;
+      int rel;
+      member = signed'(arrivals[i].num - taken) >= 0;
+      rel    = arrivals[i].at - read;
+      `CHK(arrivals[i].member == member,
+           $sformatf({"tick %0d arrived %0d clocks after the tick read of a START that took ",
+                      "tick %0d and was active %0d clocks after it, with the channel %s its set"},
+                     arrivals[i].num, rel, taken, window, arrivals[i].member ? "in" : "not in"))
+      if (rel >= 0 && rel < window && rel < 16) begin
+        covered[kind][4'(rel)]++;
+      end
+    end
+
+    push(make_cmd(CMD_STOP, c, '0, 1'b0));
+    drain_commands(4000);
+  endtask
+
+  task automatic test_start_tick();
+    int covered[3][16];
+    int longest;
+    int bg;
+
+    bg = (STREAMS > 1) ? 1 : 0;
+    for (int k = 0; k < 3; k++) begin
+      for (int r = 0; r < 16; r++) covered[k][r] = 0;
+    end
+    longest         = 0;
+    stream_start[0] <= 48'h0_0040_0000;
+    stream_decim[0] <= 2'd1;
+    tick_period     <= 32'd524288;
+    set_ring(0, 38'd400, 0, 1'b0);
+    set_ring(bg, 38'd400, 0, 1'b0);
+    for (int c = 0; c < 17; c++) configure(c, (c == 0) ? 0 : bg);
+
+    // Idle scheduler: the context write is granted at once
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int offset = 0; offset < 12; offset++) begin
+        start_tick_trial(0, kind, offset, -1, covered, longest);
+      end
+    end
+    `CHK(longest == 3, $sformatf("idle START took %0d clocks from tick read to activation", longest))
+
+    // Loaded scheduler: dispatch reads hold the context write
+    for (int c = 1; c < 17; c++) start_at(c, 38'd300);
+    set_ring(bg, 38'd400, 40, 1'b1);
+    cycles(2000);
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int release_offset = 0; release_offset < 8; release_offset++) begin
+        for (int offset = 2; offset < 14; offset++) begin
+          start_tick_trial(0, kind, offset, release_offset, covered, longest);
+        end
+      end
+    end
+
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int r = 0; r < longest && r < 16; r++) begin
+        `CHK(covered[kind][r] > 0,
+             $sformatf("no arrival of kind %0d %0d clocks after the tick read", kind, r))
+      end
+      $display("start_tick kind %0d, arrivals by clocks after the tick read: %p", kind,
+               covered[kind]);
+    end
+    $display("start_tick longest tick read to activation: %0d clocks", longest);
+    `CHK(longest > 3, "no START waited for its context write")
+    for (int t = 0; t < STREAMS; t++) w_period[t] = 0;
+    settle(50_000);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1659,6 +1815,7 @@ module tb_sched #(
       "oldest_first": test_oldest_first();
       "err_wait":    test_err_wait();
       "start_checks": test_start_checks();
+      "start_tick":  test_start_tick();
       "full_load":   test_full_load(span);
       default:       $fatal(1, "unknown test %s", name);
     endcase

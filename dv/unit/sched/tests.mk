@@ -18,6 +18,7 @@ $(eval $(call verilator_run,sched_round_robin,sched,308,+TEST=round_robin))
 $(eval $(call verilator_run,sched_oldest_first,sched,310,+TEST=oldest_first))
 $(eval $(call verilator_run,sched_err_wait,sched,309,+TEST=err_wait))
 $(eval $(call verilator_run,sched_start_checks,sched,314,+TEST=start_checks))
+$(eval $(call verilator_run,sched_start_tick,sched,315,+TEST=start_tick))
 
 $(eval $(call verilator_build,sched_small,tb_sched,$(SCHED_SOURCES),-GCHANNELS=8 -GSTREAMS=1))
 $(eval $(call verilator_run,sched_small_r2_two,sched_small,311,+TEST=r2_two))

@@ -155,7 +155,8 @@ module tb_timebase #(
       flush_markers();
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      expected[c] = active[c] && running[int'(ch_stream[c])];
+      expected[c] = active[c] && running[int'(ch_stream[c])] &&
+                    longint'(start_index[int'(ch_stream[c])]) <= model_next;
     end
     wait_num.push_back(model_num);
     wait_index.push_back(model_next);
@@ -517,6 +518,22 @@ module tb_timebase #(
     check(markers_seen == 2, "tick 1 at the bound marked without stream 1");
   endtask
 
+  // a tick behind the index at enable arrives after stream 1 has started past
+  // it, so the channels of stream 1 are left out of its set
+  task automatic test_skipped_tick();
+    ch_stream[1] = 2'd1;
+    start_index[1] = sidx_t'(tick_index(1) - 8);
+    for (int c = 0; c < 2; c++) set_active(c, 1);
+    instant(tick_index(0));
+    latch(0, 0);
+    check(markers_seen == 1, "tick 0 marked without the channel of the later stream");
+    instant(tick_index(1));
+    latch(0, 1);
+    check(markers_seen == 1, "tick 1 waits for the channel of the later stream");
+    latch(1, 1);
+    check(markers_seen == 2 && dropped == 0, "tick 1 marked");
+  endtask
+
   // a fifth tick marks the oldest at once
   task automatic test_fifth();
     for (int c = 0; c < 2; c++) set_active(c, 1);
@@ -741,6 +758,7 @@ module tb_timebase #(
     else if (test_name == "stop_in_flight") test_stop_in_flight();
     else if (test_name == "stream") test_stream();
     else if (test_name == "stream_bound") test_stream_bound();
+    else if (test_name == "skipped_tick") test_skipped_tick();
     else if (test_name == "fifth") test_fifth();
     else if (test_name == "random") test_random(60);
     else if (test_name == "first_channel") test_first_channel();
