@@ -314,8 +314,10 @@ module dgn_sched
   logic      do_nco;
   /* verilator lint_off UNUSEDSIGNAL */  // range is checked in the command engine
   ch_t       do_channel;
+  ch_t       join_channel;
   /* verilator lint_on UNUSEDSIGNAL */
   index_t    do_index;
+  index_t    join_index;
   blk_t      start_block;
   logic      start_hold;
   stream_t   start_stream;
@@ -370,6 +372,7 @@ module dgn_sched
       .o_start_hold        (start_hold),
       .o_start_stream      (start_stream),
       .o_start_join        (start_join),
+      .o_join_channel      (join_channel),
       .o_chctl_valid       (o_chctl_valid),
       .i_chctl_ready       (i_chctl_ready),
       .o_chctl             (o_chctl),
@@ -383,7 +386,8 @@ module dgn_sched
       .i_err_free          (!err_cmd_busy)
   );
 
-  assign do_index = do_channel[INDEX_W-1:0];
+  assign do_index   = do_channel[INDEX_W-1:0];
+  assign join_index = join_channel[INDEX_W-1:0];
 
   // ===========================================================================
   // Next block write
@@ -674,7 +678,7 @@ module dgn_sched
   // Status outputs
   // ===========================================================================
   // The time base counts a channel in START as active from its tick read.
-  assign o_active    = active_r | (start_join ? CHANNELS'(1) << do_index : '0);
+  assign o_active    = active_r | (start_join ? CHANNELS'(1) << join_index : '0);
   assign o_ch_stream = stream_r;
 
   always_comb begin
@@ -750,7 +754,7 @@ module dgn_sched
   else $error("dgn_sched: START and write-back commit in one clock");
 
   a_join_inactive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_join |-> !active_r[do_index])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_join |-> !active_r[join_index])
   else $error("dgn_sched: START joined the tick set of an active channel");
 
   a_join_until_active :

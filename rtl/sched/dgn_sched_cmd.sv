@@ -63,6 +63,7 @@ module dgn_sched_cmd
     output logic    o_start_hold,
     output stream_t o_start_stream,
     output logic    o_start_join,
+    output ch_t     o_join_channel,
 
     // Broadcast, readback and refusal
     output logic                   o_chctl_valid,
@@ -306,14 +307,24 @@ module dgn_sched_cmd
   // The time base takes a tick's set at its arrival, and the channel is active
   // only after the context write. From the tick read on, the channel is put in
   // the set of every tick that arrives. A skipped tick lies before the stream
-  // start, and the time base leaves the channel out of its set.
-  always_comb begin
-    case (state_r)
-      ST_START_BLOCK:              o_start_join = i_tick_enable;
-      ST_START_TICK, ST_CTX_WRITE: o_start_join = tick_on_r;
-      default:                     o_start_join = 1'b0;
-    endcase
+  // start, and the time base leaves the channel out of its set. The flag is
+  // registered, so it takes the enable a clock early for the tick read. A tick
+  // arriving then needs the enable in both clocks.
+  logic start_join_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_join_r <= 1'b0;
+    end else begin
+      case (state_nxt)
+        ST_START_BLOCK, ST_START_TICK: start_join_r <= i_tick_enable;
+        ST_CTX_WRITE:                  start_join_r <= tick_on_r;
+        default:                       start_join_r <= 1'b0;
+      endcase
+    end
   end
+
+  assign o_start_join = start_join_r;
 
   // ---------------------------------------------------------------------------
   // Context writes
@@ -374,7 +385,8 @@ module dgn_sched_cmd
   // Channel, session and generation are registered on entry to the broadcast,
   // so the channel select stays off the output. START and NCO_WRITE change
   // the session and generation on that same edge, so the values after the
-  // command are formed here. The register holds while the broadcast waits.
+  // command are formed here. The register holds while the broadcast waits,
+  // and it names the channel of a START to the time base.
   ch_t      chctl_channel_r;
   session_t chctl_session_r;
   gen_t     chctl_gen_r;
@@ -390,6 +402,8 @@ module dgn_sched_cmd
       chctl_gen_r     <= i_gen[index] + GEN_W'(op == CMD_START || op == CMD_NCO_WRITE);
     end
   end
+
+  assign o_join_channel = chctl_channel_r;
 
   assign o_chctl_valid = (state_r == ST_CHCTL);
   assign o_chctl.op = op;
@@ -493,6 +507,11 @@ module dgn_sched_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_start_join |-> op == CMD_START && !i_active[index])
   else $error("dgn_sched_cmd: tick set joined outside a START or by an active channel");
+
+  a_join_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_join |-> o_join_channel == i_cmd.channel)
+  else $error("dgn_sched_cmd: tick set joined for a channel other than the head's");
 
   a_join_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
