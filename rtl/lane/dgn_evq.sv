@@ -23,26 +23,59 @@ module dgn_evq
 );
 
   // ---------------------------------------------------------------------------
-  // Round-robin lane choice
+  // Lane choice
   // ---------------------------------------------------------------------------
-  logic [ LANES-1:0] grant;
-  logic [LANE_W-1:0] grant_index;
-  logic              fifo_ready;
-  logic              push;
+  // The lane to take from is chosen a clock ahead and held one-hot in
+  // chosen_r, so o_ev_ready and the select of the wide write mux come from
+  // registers and never from i_ev_valid. The choice is kept while its lane
+  // waits or while no other lane waits, so a lane that raises valid while
+  // another is chosen can be taken one clock later at the earliest.
+  /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant alone is used
+  logic   [LANE_W-1:0] grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [ LANES-1:0] grant;
+  logic   [ LANES-1:0] chosen_r;
+  logic   [ LANES-1:0] chosen_nxt;
+  logic   [ LANES-1:0] waiting;
+  logic                keep_choice;
+  logic                fifo_ready;
+  logic                push;
+  event_t              lane_ev;
+
+  assign o_ev_ready  = fifo_ready ? chosen_r : '0;
+  assign push        = fifo_ready && (i_ev_valid & chosen_r) != '0;
+
+  // Lanes still valid next clock
+  assign waiting     = i_ev_valid & ~o_ev_ready;
+  assign keep_choice = (waiting & chosen_r) != '0 || waiting == '0;
+  assign chosen_nxt  = keep_choice ? chosen_r : grant;
 
   dgn_rr_arb #(
       .N(LANES)
   ) u_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_request    (i_ev_valid),
-      .i_advance    (fifo_ready),
+      .i_request    (waiting),
+      .i_advance    (!keep_choice),
       .o_grant      (grant),
       .o_grant_index(grant_index)
   );
 
-  assign push       = fifo_ready && i_ev_valid != '0;
-  assign o_ev_ready = fifo_ready ? grant : '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chosen_r <= LANES'(1);
+    end else begin
+      chosen_r <= chosen_nxt;
+    end
+  end
+
+  // One-hot write mux
+  always_comb begin
+    lane_ev = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_ev |= chosen_r[l] ? i_ev[l] : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -60,7 +93,7 @@ module dgn_evq
       .i_rst_n   (i_rst_n),
       .i_wr_valid(push),
       .o_wr_ready(fifo_ready),
-      .i_wr_data (i_ev[grant_index]),
+      .i_wr_data (lane_ev),
       .o_rd_valid(o_ev_valid),
       .i_rd_ready(i_ev_ready),
       .o_rd_data (o_ev),
@@ -70,9 +103,16 @@ module dgn_evq
   // ---------------------------------------------------------------------------
   // Tick pushes to the time base
   // ---------------------------------------------------------------------------
+  // Formed from the lane valids rather than from push, whose net loads the
+  // write enable of every macro.
+  logic [LANES-1:0] tick_lanes;
+
   always_comb begin
-    o_tick_push         = push && i_ev[grant_index].kind == EV_TICK;
-    o_tick_push_channel = i_ev[grant_index].channel;
+    for (int l = 0; l < LANES; l++) begin
+      tick_lanes[l] = i_ev[l].kind == EV_TICK;
+    end
+    o_tick_push         = fifo_ready && (i_ev_valid & chosen_r & tick_lanes) != '0;
+    o_tick_push_channel = lane_ev.channel;
   end
 
 `ifndef SYNTHESIS
@@ -94,6 +134,21 @@ module dgn_evq
       o_ev
   ))
   else $error("dgn_evq: queue head changed while waiting");
+
+  a_choice_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ev_valid & chosen_r) != '0 && !fifo_ready |=> $stable(
+      chosen_r
+  ))
+  else $error("dgn_evq: waiting lane lost its turn");
+
+  a_no_bubble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting != '0 |=> !fifo_ready || push)
+  else $error("dgn_evq: a lane waited with room in the queue");
+
+  a_choice_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(chosen_r))
+  else $error("dgn_evq: lane choice not one-hot");
 
   a_one_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ev_ready & i_ev_valid))
