@@ -168,9 +168,8 @@ design.
 
 On 729e80b the time base was synthesized again, after it gained a bit per
 channel for a tick latch on its way and the hold of a stopped channel's
-oldest tick. The two tick push outputs that the event queue gained in the
-same commit were not synthesized, so the event queue's row is of the RTL
-before them.
+oldest tick. The event queue gained two tick push outputs in the same
+commit, and its rows from 0cedf69 on include them.
 
 The time base, code memory, front end, event queue, host interface, lock
 unit, loop processor and sample ring were also synthesized on 083af75, the
@@ -182,7 +181,21 @@ event queue grew by 796 cells and misses setup at WC by 302.8 ps, on the
 path from `i_ev_valid` to `o_ev_ready`, which passes through the queue from
 port to port and so carries both 40 % port budgets. Of its sources only the
 FIFO has changed since fe14fef, which no longer reads its store while reset
-is asserted (7c77bb7). The cause of the larger queue was not analysed.
+is asserted (7c77bb7).
+
+The cause was in the event queue. Its lane was chosen in the same clock from
+`i_ev_valid`, so `o_ev_ready` and the select of the 715-bit 4-to-1 write
+multiplexer both depended on the lane valids. On 083af75 synthesis formed
+`o_ev_ready` from the FIFO's push net, which drives the write enables of the
+16 macros from one unbuffered inverter (83 fF, 547 ps at WC). The FIFO
+change altered only the read enable, and with it the mapping, which gave the
+multiplexer and its select buffers from 2,699 to 5,083 cells on fe14fef,
+083af75 and 0cedf69. From 3a128df the lane is chosen a clock ahead and held
+one-hot in a register, so `o_ev_ready` depends only on registers and on the
+reset port, and the multiplexer is selected from that register. A lane that
+raises valid while another lane is chosen can be taken one clock later at
+the earliest. The worst path of the queue is now from the event data of a
+lane to `o_tick_push_channel`.
 
 | Unit | Cells | Slack WC (ps) | Slack BC (ps) | Commit | Make target |
 |------|------:|--------------:|--------------:|--------|-------------|
@@ -194,8 +207,10 @@ is asserted (7c77bb7). The cause of the larger queue was not analysed.
 | Sample ring, before the area cut | 108,488 | 966.3 | 1,446.1 | c6a59cf | `make synth-unit UNIT=ring` |
 | Sample ring | 64,103 | 439.5 | 1,260.1 | fe14fef | `make synth-unit UNIT=ring` |
 | Code memory | 1,407 | 1,463.0 | 1,543.1 | fe14fef | `make synth-unit UNIT=codemem` |
-| Event queue | 4,287 | 273.4 | 449.1 | fe14fef | `make synth-unit UNIT=evq` |
-| Event queue | 5,083 | -302.8 | 240.8 | 083af75 | `make synth-unit UNIT=evq` |
+| Event queue, before the registered lane choice | 4,287 | 273.4 | 449.1 | fe14fef | `make synth-unit UNIT=evq` |
+| Event queue, before the registered lane choice | 5,083 | -302.8 | 240.8 | 083af75 | `make synth-unit UNIT=evq` |
+| Event queue, before the registered lane choice | 2,699 | 196.2 | 414.7 | 0cedf69 | `make synth-unit UNIT=evq` |
+| Event queue | 1,937 | 459.2 | 541.2 | 3a128df | `make synth-unit UNIT=evq` |
 | Front end | 33,705 | 516.4 | 564.4 | 995d58f | `make synth-unit UNIT=fe` |
 | Time base, before the hold of a stopped channel's tick | 23,405 | 496.5 | 555.2 | fe14fef | `make synth-unit UNIT=timebase` |
 | Time base | 25,724 | 515.5 | 566.4 | 729e80b | `make synth-unit UNIT=timebase` |
