@@ -55,6 +55,21 @@ VERILATOR_FLAGS  := -Wall --timing --assert --timescale 1ns/1ps \
 VERILATOR_FLAGS  += $(VERILATOR_EXTRA_FLAGS)
 VERILATOR_RUN   := +verilator+rand+reset+2
 
+# Every model of make test carries line coverage with its branch points, so
+# the test run is the coverage run (dv/coverage/coverage.mk). Toggle coverage
+# is left out. Every build command, unit and top level, takes COV_FLAGS, and
+# every run command takes COV_PLUSARGS, which run.% sets to name the run's
+# data file and, for the top-level harness, its cover-point file. The
+# configuration file turns the counters off where they cost more than they
+# show. COVERAGE=0 builds without the counters.
+COVERAGE        ?= 1
+COV_FLAGS       := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user \
+                       $(abspath dv/coverage/coverage.vlt))
+COV_DATA        ?= $(BUILD)/coverage/data
+COV_DATA_ABS     = $(abspath $(COV_DATA))
+COV_PLUSARGS    ?=
+VERILATOR_FLAGS  += $(COV_FLAGS)
+
 # Models are compiled under the job server of the calling make, and the
 # Verilator run-time objects are compiled once per compile command. The
 # code that runs every clock gets VERILATOR_CXXOPT. Constructors and initial
@@ -80,10 +95,14 @@ cxxopt          = $(if $(filter $(1),$(MUTANT_BUILDS)),$(VERILATOR_CXXOPT_MUTANT
 # DFG pass is off in these models too, because it numbers its temporaries
 # across modules, so a change in one module renames variables in the files
 # of others. MUTANT_BUILDS is formed after the test fragments are read.
+# make mutants passes MUTANT_SCOPE=all, so the models of every row are built
+# that way in its own work folder.
 MUTANT_TABLE    := dv/mutants/table.tsv
-MUTANT_CI_UNITS := dv/mutants/ci_units.txt
-MUTANT_TESTS     = $(shell awk -F'\t' 'NR == FNR { if ($$0 !~ /^\#/) unit[$$1] = 1; next } \
-                       $$1 ~ /^m[0-9]/ && ($$2 in unit) { print $$8 }' $(MUTANT_CI_UNITS) $(MUTANT_TABLE) | sort -u)
+MUTANT_CI_ROWS  := dv/mutants/ci_rows.txt
+MUTANT_SCOPE    ?= ci
+MUTANT_TESTS     = $(shell awk -F'\t' 'NR == FNR { split($$0, w, " "); row[w[1]] = 1; next } \
+                       $$1 ~ /^m[0-9]/ && ("$(MUTANT_SCOPE)" == "all" || ($$1 in row)) { print $$8 }' \
+                       $(MUTANT_CI_ROWS) $(MUTANT_TABLE) | sort -u)
 mutant_flags     = $(if $(filter $(1),$(MUTANT_BUILDS)),-fno-inline -fno-dfg)
 
 # The testbenches of the models below are compiled at -O0. Each is one
@@ -136,7 +155,7 @@ $(if $(filter $(1),$(2)),,build.$(1): build.$(2))
 test.$(1): $$(if $$(RUN_ONLY),,build.$(2))
 	@mkdir -p $$(TEST_BUILD_ABS)/run.$(1)
 	cd $$(TEST_BUILD_ABS)/run.$(1) && $$(TEST_BUILD_ABS)/$(2)/obj/sim \
-	    +verilator+seed+$(3) $$(VERILATOR_RUN) $(4)
+	    +verilator+seed+$(3) $$(VERILATOR_RUN) $(4) $$(COV_PLUSARGS)
 endef
 
 define newline
@@ -165,7 +184,7 @@ DUPLICATES = $(strip $(foreach t,$(sort $(TESTS)),$(if $(filter-out 1,$(words $(
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: help lint lint-regs lint-common elab cdc cdc-faults test test-long test-times synth synth-unit synth-lines pnr pnr-step mutants mutants-ci \
+.PHONY: help lint lint-regs lint-common elab test test-long test-times synth synth-unit synth-lines pnr pnr-step mutants mutants-ci \
         mutants-equiv \
         format format-check clean
 
@@ -176,19 +195,17 @@ help:
 	@echo "make accuracy-pooled  pooled tracking accuracy on the model (accuracy-sweep: code bias)"
 	@echo "make test-times keep the test times of the last make test for the run order"
 	@echo "make elab       Yosys elaboration checks of the default build"
-	@echo "make cdc        structural clock domain crossing check (CDC_BUILDS: default st1 sb2)"
-	@echo "make cdc-faults the crossing check on deliberate faults in copies of rtl/"
 	@echo "make synth      ASAP7 synthesis and timing of the default build (OpenROAD flow)"
 	@echo "make synth-unit synthesis and timing of one unit, UNIT=<unit>"
 	@echo "make synth-lines generic gates of one unit by source line, UNIT=<unit>"
 	@echo "make pnr        ASAP7 place and route (OpenROAD flow), one unit with UNIT=<unit>"
 	@echo "make pnr-step   one unit up to a flow step, UNIT=<unit> PNR_STEP=<synth|floorplan|place|cts|grt>"
 	@echo "make gate-timebase  time base unit tests on its synthesized and routed netlists (Icarus)"
-	@echo "make mutants    every row of the mutant table (mutants-ci: CI units)"
+	@echo "make mutants    every row of the mutant table (mutants-ci: the rows in $(MUTANT_CI_ROWS))"
 	@echo "make mutants-equiv  equivalence proofs of surviving mutant rows"
 	@echo "make formal     SymbiYosys proofs of the queues, scheduler and ring reader"
 	@echo "make formal-ci  the proofs of make formal that finish within minutes"
-	@echo "make coverage   line and branch coverage of every test"
+	@echo "make coverage   check the line, branch and cover-point coverage of the last make test"
 	@echo "make format     verible-verilog-format on rtl/"
 	@echo "make clean      remove $(BUILD)/"
 
@@ -236,24 +253,6 @@ elab:
 	@$(PYTHON) scripts/elab.py --root $(RTL_ROOT_ABS) --top $(TOP) --out $(BUILD)/elab \
 	    $(addprefix -G ,$(PARAMS.default))
 
-# --- cdc ---------------------------------------------------------------------
-# Structural clock domain crossing check, one report per build. ch8, ch128
-# and fft1024 have exactly the crossings of the default build, so they are
-# left out unless CDC_BUILDS names them.
-CDC_BUILDS ?= default st1 sb2
-
-cdc: $(addprefix cdc.,$(CDC_BUILDS))
-
-cdc.%:
-	$(if $(PARAMS.$*),,$(error unknown build $*))
-	@$(PYTHON) scripts/cdc.py --root $(RTL_ROOT_ABS) --top $(TOP) --out $(BUILD)/cdc/$* --name $* \
-	    $(addprefix -G ,$(PARAMS.$*))
-
-# Deliberate test bugs planted in copies of rtl/, each of which must fail the check
-cdc-faults:
-	@$(PYTHON) scripts/cdc_faults.py --root $(RTL_ROOT_ABS) --top $(TOP) --out $(BUILD)/cdc-faults \
-	    --jobs $(JOBS) $(addprefix -G ,$(PARAMS.default))
-
 # --- test --------------------------------------------------------------------
 # The runner starts the longest tests first, by the times in TEST_TIMES.
 # make test-times writes the times of the last make test into that file and
@@ -267,7 +266,7 @@ test:
 	$(if $(DUPLICATES),$(error tests defined twice: $(DUPLICATES)))
 	@RTL_ROOT=$(RTL_ROOT_ABS) TEST_BUILD=$(TEST_BUILD_ABS) \
 	    dv/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -l $(RUN_LOGS) \
-	    -k dv/known_issues.txt -w $(TEST_TIMES) $(or $(T),$(TESTS))
+	    -k dv/known_issues.txt -w $(TEST_TIMES) $(if $(COV_FLAGS),-c $(COV_DATA_ABS)) $(or $(T),$(TESTS))
 
 test-times:
 	@test -s $(RUN_LOGS)/times.txt || { echo "no times in $(RUN_LOGS)/times.txt, run make test first"; exit 1; }
@@ -288,12 +287,15 @@ test-long:
 # One test for dv/run_tests.sh, after its build: make test.<name> under the
 # time limit, with the exit code, wall seconds and processor seconds (user
 # and system) written to <name>.rc. RUN_ONLY leaves out the unit model
-# build, which has just been made.
+# build, which has just been made. With COV_RUN set (run_tests.sh -c), the
+# run writes its coverage data to COV_RUN/<name>.dat, and the top-level
+# harness its cover points to COV_RUN/<name>.cover.
 run.%: build.%
 	@mkdir -p $(RUN_LOGS)
 	@start=$$(date +%s); rc=0; TIMEFORMAT='%U %S'; \
-	    { time timeout -k 10 $(TEST_TIMEOUT) $(MAKE) --no-print-directory -s RUN_ONLY=1 test.$* \
-	        > $(RUN_LOGS)/$*.log 2>&1 || rc=$$?; } 2> $(RUN_LOGS)/$*.cpu; \
+	    { time timeout -k 10 $(TEST_TIMEOUT) $(MAKE) --no-print-directory -s RUN_ONLY=1 $(if $(COV_RUN), \
+	        COV_PLUSARGS="+verilator+coverage+file+$(COV_RUN)/$*.dat +cover_file=$(COV_RUN)/$*.cover") \
+	        test.$* > $(RUN_LOGS)/$*.log 2>&1 || rc=$$?; } 2> $(RUN_LOGS)/$*.cpu; \
 	    read -r user system < $(RUN_LOGS)/$*.cpu; \
 	    cpu=$$(awk -v u="$$user" -v s="$$system" 'BEGIN { printf "%.0f", u + s }'); \
 	    echo "$$rc $$(($$(date +%s) - start)) $$cpu" > $(RUN_LOGS)/$*.rc

@@ -11,35 +11,70 @@ Coverage
 Method
 ======
 
-``make coverage`` rebuilds every test of ``make test`` with the Verilator
-options ``--coverage-line --coverage-user`` and runs each test with its own
-data file. The model self-tests contain no RTL and are left out. The
-top-level harness also writes the functional cover points that it counts
-from the ports and from the bit-exact model. The data of all tests is merged
-by source position, across instances, builds and tests.
+``make test`` is the coverage run. Every model that it builds, unit models
+and top-level builds alike, is compiled with the Verilator options
+``--coverage-line --coverage-user`` (``COV_FLAGS`` in the Makefile), and
+every test run writes its own data file. Toggle coverage is not measured.
+The twiddle ROM of the FFT carries no counters (``coverage_off`` in
+``dv/coverage/coverage.vlt``): it is a generated constant table whose
+entries the twiddle tests check one by one against its generator, and with
+a counter in each case arm Verilator no longer turns the case into a table,
+which nearly doubled the build of the default top level.
+``make coverage`` builds and runs nothing: it merges and checks the data of
+the last ``make test``. ``make test COVERAGE=0`` builds without the counters,
+and ``make coverage`` then refuses to run.
 
-A line is a source line inside a procedural block, and it is hit when any
-point on it is hit. A branch is an arm of an if, case or ``?:``. Verilator
-places no line points on continuous assignments, and toggle coverage is not
-measured.
+Data files
+----------
+
+``make test`` empties ``build/coverage/data`` before its runs. Each run
+writes ``<test>.dat`` there, named with ``+verilator+coverage+file+``. A
+top-level test that builds several models in one run, as the power-up tests
+do, writes ``<test>.<k>.dat`` for its k-th model, because the counters live
+in the model. The top-level harness also writes the functional cover points
+it counts to ``<test>.cover``. ``results.txt`` lists every test of the run
+with its exit code. The names come from ``run.%`` in the Makefile, which
+passes ``COV_PLUSARGS`` to every run: the unit runs of ``verilator_run`` and
+the top-level runs of ``dv/top/tests.mk`` add it to their plusargs, so a new
+test defined with those rules is counted without more work. A unit model
+with ``--main`` writes its file when the simulation finishes, and the
+top-level harness when its bench is destroyed.
+
+Check
+-----
+
+``verilator_coverage --write`` merges the data files, and
+``verilator_coverage --write-info`` and ``--annotate`` write the lcov file
+and the annotated sources (``build/coverage/annotated``).
+``dv/coverage/coverage.py`` reads that output and counts:
+
+* a line: a line of a file under ``rtl/`` in the lcov file, hit when any
+  point on it is hit in any instance, build or test,
+* a branch: an arm of an if, case or ``?:``, a point of the merged data other
+  than a plain block, merged across instances and builds by source position
+  (file, line, column and kind).
 
 Every unit (a folder under ``rtl/``) must reach 90% of its lines and 90% of
-its branches after exclusions, and the target fails below that. The target
-also fails when:
+its branches after exclusions. The target also fails when:
 
-* a test fails and is not a listed known issue, or passes without writing
-  its coverage data,
-* an RTL file holds a module that no test simulated,
+* a test of ``make test`` (other than the model self-tests, which hold no
+  RTL) did not run in the last ``make test``, so a partial run says that it
+  is partial and fails,
+* a test passed without its data file, or a top-level test without its
+  cover-point file, or a test failed that is not a listed known issue,
+* a line of the results, of the lcov file, of the merged data or of a
+  cover-point file cannot be parsed,
+* an RTL file holds a module that no test simulated, other than a file
+  whose counters ``dv/coverage/coverage.vlt`` turns off, or an entry of that
+  file names no file,
 * a functional cover point that is not waived is never hit, or a waived
-  point is hit,
+  point is hit, or a point is missing from the point table,
 * a cover statement of a checker bound into a testbench is never hit, which
   is counted for each instance of the checker,
 * an exclusion no longer fits its code, matches no point or matches code
   that a test reached.
 
-``make coverage-report`` reports again from the data of the last run. A
-test list given as ``COV_TESTS`` on the command line reruns those tests and
-keeps the data of the others.
+The report is written to ``build/coverage/summary.txt``.
 
 Exclusions and waivers
 ======================
@@ -82,8 +117,11 @@ below.
 Results
 =======
 
-The figures below were measured by ``make coverage`` with
-``COV_JOBS=3 COV_RUN_JOBS=3`` on the current design. A run of all 261 tests
+The figures below are those of the last separate coverage run, which
+rebuilt every test with coverage, before ``make test`` became the coverage
+run and before the twiddle ROM of the FFT lost its counters (its 3,869 table
+lines are in the FFT figures below). They were measured by the former
+``make coverage`` with ``COV_JOBS=3 COV_RUN_JOBS=3``. A run of all 261 tests
 was followed by reruns, given in ``COV_TESTS``, of the tests added for the
 cover points in the next section, which replaced their data and kept that
 of the other tests. All 266 tests passed, and the target passed.
@@ -231,11 +269,15 @@ The largest are in the acquisition input chain and replica, the twiddle
 generator and write sequencer of the FFT, the C/N0, search and sync parts of
 the lock unit, and the loop core, discriminators and divider.
 
-The run of all tests took 2 h 7 min of wall time on a machine shared with
-other work at a load average of 13 to 19. The builds took 3,887 s of wall
-time and 7,620 s of processor time, and the test runs 7,712 s of processor
-time. The instrumented top-level runs took about twice the processor time
-of the same tests in ``make test``.
+That run took 2 h 7 min of wall time on a machine shared with other work
+at a load average of 13 to 19, on top of ``make test``. Now the counters
+cost only their share of ``make test``: in runs side by side with and
+without them, ``sched_full_load`` took 48 s and 75 s of processor time,
+``fft_engine_rate`` 22 s and 29 s, ``top_multi`` 17 s and 33 s and
+``top_acq_rate`` 35 s and 59 s, and the default top level 302 s and 352 s
+to build. With counters in the twiddle ROM the default top level took
+596 s to build and ``fft_engine_rate`` 42 s to run, because Verilator no
+longer turns the ROM's case into a table (``dv/coverage/coverage.vlt``).
 
 Functional cover points
 =======================

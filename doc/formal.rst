@@ -699,110 +699,31 @@ Clock Domain Crossings
 ======================
 
 The block has two clocks, the core clock ``i_clk`` and the sample clock
-``i_sclk``. ``make cdc`` checks on the netlist that every path from a flop
-of one domain to a flop of the other goes through a synchronizer of
-``rtl/common``. It is a structural check written for this block, because no
-commercial CDC tool is available.
+``i_sclk``. No CDC tool was run. The requirement puts home-made CDC tools
+out of scope, so the structural check that this section described before,
+``scripts/cdc.py`` with its deliberate test bugs and the targets
+``make cdc`` and ``make cdc-faults``, was removed. The two domains meet only
+through the synchronizer wrappers of ``rtl/common``: dgn_sync2 for single
+bits and Gray pointers, dgn_hs_sync for held words, dgn_clear_hs for the
+clear handshakes and dgn_async_fifo for the sample streams. The crossings
+rest on
 
-Method
-------
-
-Yosys reads the design through read_slang as ``make elab`` does, with
-``SYNTHESIS`` defined, and keeps the hierarchy (``--keep-hierarchy``). It
-then runs proc, flattens with scope names, drops undefined multiplexer
-inputs (``opt_expr -mux_undef``), folds enables and synchronous resets into
-the flops (opt_dff), collects the memories and writes a JSON netlist, which
-``scripts/cdc.py`` analyses. The module of every instance is taken from the
-scope cells that flatten leaves behind. read_slang marks
-``--keep-hierarchy`` as experimental, and a Yosys error fails the run.
-
-Every flop bit, every column of a written memory and every bit of a
-synchronous read port is a state element. Its domain is the top-level clock
-port that its clock pin is connected to, and a clock pin driven through
-logic fails the run. A memory without a write port is a constant. The top-level
-ports are given the domains in the table below. An input is a source of its
-domain, and an output must be driven from its own domain only.
-
-.. list-table:: Port domains
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Domain
-     - Ports
-   * - sample
-     - ``i_sclk``, ``i_srst_n``, ``i_rf_valid``, ``i_rf_i``, ``i_rf_q``,
-       ``o_pps``
-   * - core
-     - every other port, ``i_clk`` and ``i_rst_n`` included
-
-Each input bit of a state element is traced back through the combinational
-cells to the state elements and inputs that reach it. Bitwise cells and
-multiplexers are traced bit by bit, adders and subtractors from the bit
-downwards, and every other cell from all of its inputs, so the trace can
-report paths that do not exist but cannot miss one. An asynchronous memory
-read is traced to its column and its address. A path whose ends lie in
-different domains is a crossing. The run fails on a latch, a falling-edge
-flop, a memory written from two domains, a cell without a dependency model,
-a clock used as data, a port without a domain, a domain without a state
-element or a Yosys warning.
-
-Rules
------
-
-Every crossing must meet one of the rules in the table below. Any other
-crossing is a violation, and the run fails with its source, destination and
-one path between them.
-
-.. list-table:: Allowed crossings
-   :header-rows: 1
-   :widths: 8 22 70
-
-   * - Rule
-     - Crossing
-     - Condition
-   * - a
-     - two-flop synchronizer
-     - The destination is the first flop (``meta_r``) of a dgn_sync2. The
-       source is a flop and drives its data input with no cell between.
-   * - b
-     - handshake word
-     - The source is ``src_data_r`` of a dgn_hs_sync and the destination is
-       ``dst_data_r`` of the same instance, data input to data input with no
-       cell between. The destination has an enable. Its enable and reset come
-       from its own domain only, and the enable depends on the synchronized
-       request (``u_dst_sync``). The enable of ``src_data_r`` depends on the
-       synchronized acknowledge (``u_src_sync``).
-   * - b
-     - async FIFO storage read
-     - The source is a column of ``mem_r`` of a dgn_async_fifo and reaches
-       only the data input of a flop of the read domain. That flop's enable
-       and reset come from the read domain only, and its inputs depend on the
-       synchronized write pointer (``u_wr_ptr_sync``). The write enable of the
-       storage depends on the synchronized read pointer (``u_rd_ptr_sync``).
-   * - c
-     - reset synchronizer input
-     - A top-level reset port drives the first flop of a dgn_sync2 with no
-       cell between.
-
-Both resets are synchronous inputs of their own domain and the design has
-no reset synchronizer, so rule c is not used. A reset port that reaches a
-flop of the other domain in any other way is a violation.
-
-The structure of the synchronizers is checked as well:
-
-- The first flop of every dgn_sync2 bit drives the data input of the second
-  flop of that bit and nothing else (no cell, flop or port), and the two
-  flops have the same clock.
-- Each bit of the FIFO pointer synchronizers comes straight from the same
-  bit of ``wr_gray_r`` or ``rd_gray_r``, one flop to a bit, and no pointer
-  flop is loaded straight from an adder, as a binary count would be.
-- A multi-bit register that crosses bit by bit through dgn_sync2 anywhere
-  but in the FIFO pointers is a violation.
+- the wrappers' own code, by which a held word is stable while the other
+  side samples it (below),
+- the proofs of the asynchronous FIFO and its clear handshakes in this
+  document, among them ``a_wr_gray_code`` and ``a_rd_gray_code``, which show
+  that the pointers change in one bit at a time,
+- simulation with the synchronizers' jitter (``+dgn_sync_jitter``), which
+  lets a first flop resolve a clock late, in the unit tests of the wrappers
+  and in the top-level power-up and reset tests, and
+- the layout constraints (``syn/constraint.sdc``), which declare the two
+  clocks asynchronous and so cut every crossing, without a maximum delay on
+  the multi-bit synchronizer paths.
 
 Held Words
 ----------
 
-Rule b rests on the synchronizers' own code. In dgn_hs_sync the word is
+A held word rests on the synchronizers' own code. In dgn_hs_sync the word is
 loaded into ``src_data_r`` only when ``o_src_busy`` is low, and busy stays
 high from the toggle of ``src_req_r`` until the acknowledge has come back
 through ``u_src_sync``. The destination loads ``dst_data_r`` only in the
@@ -844,135 +765,3 @@ The table below lists the held words that cross.
      - sample to core
      - ``inst_i_r`` and ``inst_q_r`` of u_fe (enable ``rf_take || pb_fire``)
        and ``inst_first_r`` (``rf_take && |fifo_first``)
-
-Results
--------
-
-``make cdc`` checks the default build, st1 and sb2, the builds whose
-crossings differ. ``make cdc CDC_BUILDS="default ch8 ch128 st1 sb2 fft1024"``
-ran on all six lint builds, and ch8, ch128 and fft1024 gave exactly the
-crossings of the default build. The table below gives the crossings that
-each build passed with, counted in pairs of source and destination bits.
-
-.. list-table:: Crossings per build
-   :header-rows: 1
-   :widths: 22 16 16 16 14 16
-
-   * - Build
-     - Rule a
-     - Rule b
-     - Rule c
-     - Violations
-     - Result
-   * - default, ch8, ch128, fft1024
-     - 59
-     - 112
-     - 0
-     - 0
-     - pass
-   * - st1
-     - 23
-     - 85
-     - 0
-     - 0
-     - pass
-   * - sb2
-     - 59
-     - 96
-     - 0
-     - 0
-     - pass
-
-In the default build the 59 synchronized bits are the 16 bits of each of
-the two Gray pointer directions of the four stream FIFOs (32), the 16
-request and acknowledge bits of their eight clear handshakes, the request,
-acknowledge and two clear bits of each of the two 1PPS handshakes (8), and
-``core_up_r``, ``core_up_s`` and ``sample_up_r`` of the front end (3). The
-report of each build is ``cdc_report.txt`` in its output folder and lists
-every crossing by register.
-
-The runs were made on an eight-core machine shared with synthesis and layout
-runs, at load averages of 13 to 25. One build took 81 s to 185 s, about
-three quarters of it in Yosys and 15 s to 30 s in the analysis, and
-``make cdc`` with JOBS=2 took 224 s and 274 s for its three builds in two
-runs.
-
-Deliberate Test Bugs
---------------------
-
-``make cdc-faults`` plants each deliberate test bug of the table below in
-its own copy of the RTL, runs the check on the default build of the copy
-and passes only if every run fails with the violation given. A copy whose
-netlist has a problem, or whose report lacks the violation, counts as not
-caught. All ten were caught, in 1,010 s with JOBS=2 on the shared machine.
-
-.. list-table:: Deliberate test bugs of the crossing check
-   :header-rows: 1
-   :widths: 24 40 36
-
-   * - Fault
-     - Change in the copy
-     - Violation reported
-   * - sample_level_in_core
-     - dgn_fe sets ``core_up_r`` from ``core_up_s`` of the sample domain in
-       place of its synchronized echo
-     - unsynchronized crossing into ``u_fe.core_up_r``
-   * - logic_before_sync
-     - dgn_fe synchronizes ``sample_up_r && rf_valid_r``
-     - combinational logic before ``u_fe.u_sample_sync``
-   * - binary_pointer
-     - dgn_async_fifo synchronizes ``wr_bin_r`` in place of ``wr_gray_r``
-     - pointer bit not from ``wr_gray_r``
-   * - gray_encoder_removed
-     - dgn_async_fifo's ``bin_to_gray`` returns its argument
-     - pointer flop loaded straight from an adder
-   * - handshake_enable_from_source
-     - dgn_hs_sync loads ``dst_data_r`` on ``dst_take || src_req_r``
-     - ``src_req_r`` into ``dst_data_r`` of both 1PPS handshakes
-   * - first_flop_fanout
-     - dgn_sync2 drives ``o_data`` from ``sync_r & meta_r``
-     - fan-out of the first flop
-   * - core_setting_in_sample
-     - dgn_pps qualifies ``hit`` with ``i_cfg.enable`` of the core domain
-     - unsynchronized crossing into the 1PPS sample-domain flops
-   * - core_reset_in_sample
-     - dgn_fe connects ``i_rst_n`` to the write-side reset of the FIFOs
-     - core reset used in the sample domain
-   * - write_ignores_full
-     - dgn_async_fifo's ``o_wr_ready`` ignores ``wr_full``
-     - FIFO storage written without the full check
-   * - unqualified_fifo_read
-     - dgn_fe sets ``inst_first_r`` from ``|fifo_first`` without ``rf_take``
-     - FIFO storage read not qualified by the write pointer
-
-Limits
-------
-
-The check reads the RTL netlist before synthesis and does not check the
-following.
-
-- Timing. The delay of a held word or a FIFO storage read against its
-  synchronizer, and the settling time of the first flops, are not checked.
-  The layout constraints cut every crossing without a maximum delay.
-- Glitches. A synchronizer input is a flop output in the RTL, but synthesis
-  can restructure the logic after the held words and the storage read.
-- Reconvergence. Separately synchronized bits are accepted as independent,
-  for example the two bits of ``u_fe.u_sample_sync`` and the request,
-  acknowledge and clear bits of each handshake. Whether logic combines them
-  safely is shown by the proofs and simulation of the synchronizers, not by
-  this check.
-- Gray values. Only the structure of the pointers is checked. That they
-  change in one bit at a time is proved by ``a_wr_gray_code`` and
-  ``a_rd_gray_code`` of the FIFO.
-- Protocol. Rule b shows where the enables come from, not that the source
-  holds the word for the whole handshake. The logic between a FIFO's
-  storage and the destination flop must depend on the synchronized write
-  pointer, but whether it qualifies the word correctly is not checked.
-- Names. The synchronizer flops are found by module and register name
-  (``meta_r``, ``sync_r``, ``src_data_r``, ``dst_data_r``, ``mem_r``,
-  ``wr_gray_r``, ``rd_gray_r``). A renamed register makes its crossings
-  violations, and the check fails.
-- The simulation model of metastability in dgn_sync2 lies outside
-  ``SYNTHESIS`` and is not read.
-- dgn_pulse_sync has no instance in dgn_top, so its crossings are not
-  checked.

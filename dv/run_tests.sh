@@ -3,7 +3,7 @@
 # run_tests.sh : parallel test runner with known-issue accounting
 # =============================================================================
 #
-# Usage: run_tests.sh [-j JOBS] [-t SECONDS] [-l LOGDIR] [-k KNOWN] [-w TIMES] TEST...
+# Usage: run_tests.sh [-j JOBS] [-t SECONDS] [-l LOGDIR] [-k KNOWN] [-w TIMES] [-c COVDIR] TEST...
 #
 # Every test runs as 'make test.<name>' under a wall-clock limit, from one
 # parallel make that also builds the models. Exit code 77 marks a skipped
@@ -11,7 +11,11 @@
 # test that is not in the known-issues file fails. TIMES holds the wall and
 # processor seconds of an earlier run, and the tests that took the most
 # processor time are started first. The times of this run are written to
-# LOGDIR/times.txt.
+# LOGDIR/times.txt. With -c, COVDIR is emptied first, every run writes its
+# coverage data there (<test>.dat, and <test>.cover for the top-level
+# harness), and COVDIR/results.txt lists every test of the run with its exit
+# code for make coverage. The report ends with the processor time of the
+# model builds of TEST_BUILD and of the unit and top-level runs.
 
 set -uo pipefail
 
@@ -20,14 +24,16 @@ limit=600
 logs=build/logs/test
 known=dv/known_issues.txt
 times=
+covdir=
 
-while getopts "j:t:l:k:w:" option; do
+while getopts "j:t:l:k:w:c:" option; do
   case "$option" in
     j) jobs=$OPTARG ;;
     t) limit=$OPTARG ;;
     l) logs=$OPTARG ;;
     k) known=$OPTARG ;;
     w) times=$OPTARG ;;
+    c) covdir=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
@@ -84,6 +90,14 @@ mkdir -p "$logs"
 for name in "$@"; do
   rm -f "$logs/$name.log" "$logs/$name.rc"
 done
+cover_run=()
+if [ -n "$covdir" ]; then
+  rm -rf "$covdir"
+  mkdir -p "$covdir"
+  cover_run=("COV_RUN=$(cd "$covdir" && pwd)")
+fi
+since="$logs/.started"
+touch "$since"
 
 # One make builds every model and runs every test, and the compiles share
 # the machine's cores through the job server. Make starts the first run only
@@ -94,7 +108,7 @@ done
 start=$SECONDS
 whole=$((3 * limit + limit * ($# + jobs - 1) / jobs))
 timeout -k 10 "$whole" make --no-print-directory -s -k -j "$jobs" RUN_LOGS="$logs" TEST_TIMEOUT="$limit" \
-  $(printf 'run.%s ' "$@") > "$logs/make.log" 2>&1 || true
+  "${cover_run[@]}" $(printf 'run.%s ' "$@") > "$logs/make.log" 2>&1 || true
 echo "builds and runs took $((SECONDS - start)) s, log $logs/make.log"
 
 # A test whose build failed, or that has no run target, runs once more alone,
@@ -116,13 +130,17 @@ skipped=0
 unexpected=0
 wall_total=0
 cpu_total=0
+cpu_top=0
 : > "$logs/times.txt"
+[ -z "$covdir" ] || : > "$covdir/results.txt"
 for name in "${tests[@]}"; do
   read -r rc seconds cpu < "$logs/$name.rc" 2> /dev/null || { rc=255; seconds=0; cpu=0; }
   cpu=${cpu:-0}
   wall_total=$((wall_total + seconds))
   echo "$name $seconds $cpu" >> "$logs/times.txt"
+  [ -z "$covdir" ] || echo "$name $rc" >> "$covdir/results.txt"
   cpu_total=$((cpu_total + cpu))
+  [[ "$name" != top_* ]] || cpu_top=$((cpu_top + cpu))
   known_reason=${reason[$name]:-}
   if [ "$rc" -eq 77 ]; then
     skipped=$((skipped + 1))
@@ -152,4 +170,10 @@ summary="$passed passed, $failed failed"
 [ "$skipped" -gt 0 ] && summary="$summary, $skipped skipped"
 echo "$summary"
 echo "test runs took $wall_total s and $cpu_total s of processor time, builds not included"
+# verilate.py ends each build log with the build's processor time
+builds=$(find "${TEST_BUILD:-build/test}" -maxdepth 2 -name build.log -newer "$since" \
+  -exec grep -H 'verilate: model built in' {} + 2> /dev/null |
+  awk '{ n++; cpu = $(NF - 4); if ($1 ~ /\/top_[^\/]*\/build.log/) { tn++; top += cpu } else unit += cpu }
+       END { printf "%d unit models %.0f s, %d top-level models %.0f s", n - tn, unit, tn, top }')
+echo "processor time: model builds: $builds; unit test runs $((cpu_total - cpu_top)) s, top-level test runs $cpu_top s"
 [ "$unexpected" -eq 0 ]

@@ -10,7 +10,9 @@ run     Copies rtl/ to build/mutants/<id>/rtl for every row of the mutant
         failing test or watchdog kills the mutant. A build error, a time-out,
         a test that fails on the unmutated RTL and a row that cannot be
         placed decide nothing and are reported as such. With --ci only the
-        units listed in dv/mutants/ci_units.txt run. Every file of the copy
+        rows listed in dv/mutants/ci_rows.txt run. Each row's result, the
+        commit it ran on and its processor seconds go to
+        dv/mutants/results.tsv. Every file of the copy
         starts with a `line directive naming the original file, so the
         generated C++ of every unmutated module is the same as in the
         unmutated build, and with ccache (OBJCACHE) a mutant compiles only
@@ -50,10 +52,14 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
+import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(REPO, "dv/mutants/table.tsv")
-CI_UNITS = os.path.join(REPO, "dv/mutants/ci_units.txt")
+CI_ROWS = os.path.join(REPO, "dv/mutants/ci_rows.txt")
+RESULTS = os.path.join(REPO, "dv/mutants/results.tsv")
+RESULTS_NAME = "dv/mutants/results.tsv"
 WORK = os.path.join(REPO, "build/mutants")
 BASELINE = None
 RUNTIME = None
@@ -400,37 +406,47 @@ def command_reline(args):
 # of its own, and at -O1. The top level of the top-level rows is not
 # optimized, since their tests stop at the first failure.
 MUTANT_MAKE_VARS = ["VERILATOR_CXXOPT=-O0", "VERILATOR_CXXOPT_QUICK=-O0"]
+# The Makefile builds the models of the rows of dv/mutants/ci_rows.txt with
+# the mutant flags. A run of other rows builds those of every row that way.
+MUTANT_SCOPE = "ci"
 CCACHE_SLOPPINESS = "pch_defines,pch_external_checksum,time_macros,include_file_mtime,include_file_ctime"
 
 
 def make(target, rtl_root, test_build, timeout, extra=()):
+    """Exit code or 'timeout', output and processor seconds of one make step."""
     # Each row compiles on one core, since the rows themselves run in parallel
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    command = ["make", "-s", "--no-print-directory", "-C", REPO, target, "JOBS=1",
-               f"RTL_ROOT={rtl_root}", f"TEST_BUILD={test_build}", *MUTANT_MAKE_VARS, *extra]
+    command = ["timeout", "-k", "10", str(timeout), "make", "-s", "--no-print-directory", "-C", REPO, target,
+               "JOBS=1", f"RTL_ROOT={rtl_root}", f"TEST_BUILD={test_build}", f"MUTANT_SCOPE={MUTANT_SCOPE}",
+               *MUTANT_MAKE_VARS, *extra]
     if RUNTIME:
         command.append(f"VERILATOR_RUNTIME={RUNTIME}")
     if OBJCACHE:
         command.append(f"OBJCACHE={OBJCACHE}")
         env.update(CCACHE_DIR=CCACHE_DIR, CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS=CCACHE_SLOPPINESS)
         env.pop("CCACHE_BASEDIR", None)
-    try:
-        result = subprocess.run(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=timeout, start_new_session=True, check=False)
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        return "timeout", output.decode(errors="replace") if isinstance(output, bytes) else output
-    return result.returncode, result.stdout
+    # wait4 gives the processor time of the step and of every process it waited for
+    with tempfile.TemporaryFile() as output:
+        process = subprocess.Popen(command, env=env, stdout=output, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        text = output.read().decode(errors="replace")
+    code = "timeout" if process.returncode in (124, 137) else process.returncode
+    return code, text, usage.ru_utime + usage.ru_stime
 
 
 def run_test(name, rtl_root, test_build, timeout, log_path):
+    """Outcome, and processor seconds of the build and of the run of one test."""
     outcome = None
+    cpu = [0.0, 0.0]
     with open(log_path, "w", encoding="utf-8") as log:
         # The test step leaves out the unit model build, which the build
         # step has just made
-        for step, extra in (("build", ()), ("test", ("RUN_ONLY=1",))):
-            status, output = make(f"{step}.{name}", rtl_root, test_build, timeout, extra)
-            log.write(f"=== make {step}.{name}: {status}\n{output}\n")
+        for index, (step, extra) in enumerate((("build", ()), ("test", ("RUN_ONLY=1",)))):
+            status, output, cpu[index] = make(f"{step}.{name}", rtl_root, test_build, timeout, extra)
+            log.write(f"=== make {step}.{name}: {status}, {cpu[index]:.0f} s of processor time\n{output}\n")
             if status == "timeout":
                 outcome = f"{step} timeout"
                 break
@@ -442,7 +458,7 @@ def run_test(name, rtl_root, test_build, timeout, log_path):
                 break
         else:
             outcome = "passed"
-    return outcome
+    return outcome, cpu
 
 
 def apply_row(row, copy_root):
@@ -507,7 +523,7 @@ def run_baseline(name, timeout, test_logs):
     if passed_in_test_run(name, test_logs):
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(f"=== passed in make test on the same build, log {os.path.join(test_logs, name + '.log')}\n")
-        return "passed"
+        return "passed", [0.0, 0.0]
     return run_test(name, os.path.join(REPO, "rtl"), BASELINE or os.path.join(WORK, "baseline", "test"),
                     timeout, log_path)
 
@@ -524,35 +540,72 @@ def run_row(row, timeout, baseline, keep):
 
 
 def decide_row(row, folder, timeout, baseline):
+    """Result of one row, and processor seconds of its build and run."""
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     if row["test"] in ("", "-"):
-        return "no test"
+        return "no test", [0.0, 0.0]
     if baseline.get(row["test"]) != "passed":
-        return f"undecided, test fails without the mutant ({baseline.get(row['test'])})"
+        return f"undecided, test fails without the mutant ({baseline.get(row['test'])})", [0.0, 0.0]
     copy_root = os.path.join(folder, "rtl")
     shutil.copytree(os.path.join(REPO, "rtl"), copy_root)
     problem = apply_row(row, copy_root)
     if problem:
-        return f"stale, {problem}"
+        return f"stale, {problem}", [0.0, 0.0]
     name_originals(copy_root)
-    outcome = run_test(row["test"], copy_root, os.path.join(folder, "test"), timeout,
-                       os.path.join(folder, "run.log"))
+    outcome, cpu = run_test(row["test"], copy_root, os.path.join(folder, "test"), timeout,
+                            os.path.join(folder, "run.log"))
     if outcome == "failed":
-        return "killed"
+        return "killed", cpu
     if outcome == "passed":
-        return "survived"
-    return f"undecided, {outcome}"
+        return "survived", cpu
+    return f"undecided, {outcome}", cpu
+
+
+def source_commit():
+    """Commit of the run, with '+' when rtl/, dv/, scripts/ or the Makefile differ from it."""
+    commit = (_git("rev-parse", "--short=7", "HEAD") or "unknown").strip()
+    changed = _git("status", "--porcelain", "--", "rtl", "dv", "scripts", "Makefile")
+    changed = "\n".join(line for line in (changed or "").splitlines() if not line.endswith(RESULTS_NAME))
+    return commit + ("+" if changed else "")
+
+
+def write_results(results, cpu):
+    """Keep each row's last result, commit and processor seconds beside the table."""
+    kept = {}
+    if os.path.isfile(RESULTS):
+        with open(RESULTS, encoding="utf-8") as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if not line.startswith("#") and len(fields) == 5:
+                    kept[fields[0]] = fields
+    commit = source_commit()
+    day = time.strftime("%Y-%m-%d")
+    for row_id, result in results.items():
+        kept[row_id] = [row_id, result, commit, day, f"{sum(cpu.get(row_id, [0])):.0f}"]
+    order = [row["id"] for row in read_table()]
+    with open(RESULTS, "w", encoding="utf-8") as handle:
+        handle.write("# Written by scripts/mutants.py run: the last result of every row, the commit it ran\n"
+                     "# on ('+' when rtl/, dv/, scripts/ or the Makefile differed from it), the day and\n"
+                     "# the processor seconds of the row's build and run. Columns, tab-separated:\n"
+                     "# id, result, commit, day, processor seconds\n")
+        for row_id in order + sorted(set(kept) - set(order)):
+            if row_id in kept:
+                handle.write("\t".join(kept[row_id]) + "\n")
 
 
 def command_run(args):
+    global MUTANT_SCOPE  # pylint: disable=global-statement
     rows = read_table()
     if args.ci:
-        units = set(read_list(CI_UNITS))
-        rows = [row for row in rows if row["unit"] in units]
-        if not rows:
-            print("no mutant rows enabled")
-            return 0
+        listed = read_list(CI_ROWS)
+        unknown = sorted(set(listed) - {row["id"] for row in rows})
+        if unknown:
+            print(f"mutants: FAIL, {os.path.relpath(CI_ROWS, REPO)} names rows not in the table: {' '.join(unknown)}")
+            return 1
+        rows = [row for row in rows if row["id"] in listed]
+    else:
+        MUTANT_SCOPE = "all"
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
     if args.only:
@@ -576,9 +629,12 @@ def command_run(args):
             test: pool.submit(run_baseline, test, args.timeout, args.test_logs)
             for test in tests
         }
-        baseline = {test: future.result() for test, future in futures.items()}
-        results = dict(zip([row["id"] for row in runnable],
+        unmutated = {test: future.result() for test, future in futures.items()}
+        baseline = {test: outcome for test, (outcome, _) in unmutated.items()}
+        decided = dict(zip([row["id"] for row in runnable],
                            pool.map(lambda row: run_row(row, args.timeout, baseline, args.keep), runnable)))
+    results = {row_id: result for row_id, (result, _) in decided.items()}
+    cpu = {row_id: seconds for row_id, (_, seconds) in decided.items()}
 
     accepted = read_accepted()
     killed = 0
@@ -592,11 +648,17 @@ def command_run(args):
         killed += result == "killed"
         survived += result == "survived"
         where = f"{row['file']}:{row['line']}"
+        seconds = sum(cpu.get(row["id"], [0]))
         print(f"{row['id']:6} {row['unit']:9} {where:36} {row['operator']:20} "
-              f"{row['test']:30} {result.upper() if result in ('killed', 'survived') else result}")
+              f"{row['test']:30} {seconds:5.0f} s  {result.upper() if result in ('killed', 'survived') else result}")
+        results[row["id"]] = result
+    write_results(results, cpu)
     undecided = len(rows) - killed - survived - excused
     print(f"mutants: {killed} killed, {survived} survived, {excused} waived or proved equivalent, "
           f"{undecided} undecided or stale")
+    print(f"mutants: processor time: rows {sum(c[0] for c in cpu.values()):.0f} s building and "
+          f"{sum(c[1] for c in cpu.values()):.0f} s running, unmutated runs "
+          f"{sum(sum(c) for _, c in unmutated.values()):.0f} s")
     return 0 if killed + excused == len(rows) else 1
 
 
@@ -720,7 +782,7 @@ def main():
     parser.add_argument("--ccache-dir", help="cache folder (default <work>/ccache)")
     commands = parser.add_subparsers(dest="command", required=True)
     run = commands.add_parser("run")
-    run.add_argument("--ci", action="store_true", help="only units in dv/mutants/ci_units.txt")
+    run.add_argument("--ci", action="store_true", help="only the rows in dv/mutants/ci_rows.txt")
     run.add_argument("--jobs", type=int, default=os.cpu_count())
     run.add_argument("--timeout", type=int, default=600, help="seconds per make step")
     run.add_argument("--unit", nargs="*", help="units")

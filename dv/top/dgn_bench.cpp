@@ -8,6 +8,9 @@
 
 #include "dgn_cover.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace dgn {
 
@@ -78,6 +81,21 @@ Bench::Bench(int argc, char** argv, uint64_t seed, int init_seed)
 Bench::~Bench() {
   top->final();
   if (!cover_file.empty()) cover->save(cover_file);
+#if VM_COVERAGE
+  // make test names the run's coverage file with +verilator+coverage+file+.
+  // The counters live in the model, so each model of a run writes its own
+  // file before it goes, the first <name>.dat and the k-th <name>.<k>.dat,
+  // and its points are cleared from the context.
+  static int models = 0;
+  std::string file = Verilated::commandArgsPlusMatch("verilator+coverage+file+");
+  if (!file.empty()) {
+    file = file.substr(std::strlen("+verilator+coverage+file+"));
+    if (++models > 1 && file.size() > 4 && file.compare(file.size() - 4, 4, ".dat") == 0)
+      file.insert(file.size() - 4, "." + std::to_string(models));
+    Verilated::threadContextp()->coveragep()->write(file);
+  }
+  Verilated::threadContextp()->coveragep()->clear();
+#endif
 }
 
 // =============================================================================

@@ -100,8 +100,10 @@ TESTS_LONG += $(addprefix top_,$(TOP_TESTS_LONG))
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# Each model is compiled under the job server of the calling make, with the
-# Verilator run-time objects shared between models. Constructors and initial
+# Each model carries the coverage flags of the top Makefile (COV_FLAGS) and
+# each run its coverage plusargs (COV_PLUSARGS), so make test is the
+# coverage run. Each model is compiled under the job server of the calling
+# make, with the Verilator run-time objects shared between models. Constructors and initial
 # blocks run once, so their files are compiled without optimization. The
 # run-time objects are compiled at -O3, as in the unit models (see the
 # top-level Makefile).
@@ -110,7 +112,7 @@ $(TOP_BUILD)/top_$(1)/Vdgn_top: $(TOP_CXX_SRC) $(TOP_CXX_HDR) $(TOP_RTL) $(TOP_S
 	+@$(PYTHON3) $(TOP_ROOT)/scripts/verilate.py --runtime $(TOP_BUILD)/runtime --jobs 2 \
 	  --make OPT_FAST=$(TOP_CXXOPT_$(1)) --make OPT_SLOW=-O0 --make OPT_GLOBAL=-O3 \
 	  --mdir $(TOP_BUILD)/top_$(1)/obj --log $(TOP_BUILD)/top_$(1)/build.log -- \
-	  $(VERILATOR) --cc --exe -O2 --assert \
+	  $(VERILATOR) --cc --exe -O2 --assert $(COV_FLAGS) \
 	  --x-assign unique --x-initial unique -Wall $(TOP_WAIVERS) \
 	  --top-module dgn_top $(TOP_RTL) $(TOP_SV_CHECK) \
 	  $(addprefix -G,$(TOP_CFG_$(1))) \
@@ -126,7 +128,7 @@ $(foreach c,default min max,$(eval $(call TOP_BUILD_RULE,$(c))))
 # TOP_PLUSARGS passes checker options, for example +step=<channel> or
 # +trace=<channel> when a failure is being narrowed down
 TOP_PLUSARGS ?=
-TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_PLUSARGS)
+TOP_RUN_ARGS = +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_PLUSARGS) $(COV_PLUSARGS)
 
 # Recipes run under -e, so the exit code is caught in the same list and the
 # tail of a failing log is shown too
