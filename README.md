@@ -354,15 +354,10 @@ also named in `dv/known_issues.txt`.
   test `codegen_wrap` kills it without the coverage counters and from seeds
   44, 45 and 48, but not from its seed 43 with them, so m109 is out of the CI
   list until the test reaches it. The 13 rows m300 to m312 plant faults for
-  the top-level checker. All 13 were killed with the checker's own message
-  in the log in runs by hand, and m306 and m307, now in the CI list, were
-  killed again with the coverage builds. Rows m302, m305, m306 and m309 were
-  run again after the checker's count of owed results and the harness's
-  input timing changed, and all four were killed at their own assertions.
-  m300, m301, m303, m304 and m310 were last run before the harness gained
-  its `+axi_checks=0` option. `dv/mutants/results.tsv` keeps every row's
-  last result and commit, and Mutation Testing gives every row's result in
-  the section of its rows.
+  the top-level checker, and all 13 were killed in a run of those rows with
+  the coverage builds. Every row of the table was run on commit ec76f0e, and
+  `dv/mutants/results.tsv` keeps every row's last result and commit. Mutation
+  Testing gives every row's result in the section of its rows.
 - `.ci/run` has not been shown to fit 90 minutes on a two-core machine.
   Pinned to two cores of a loaded machine, commit fe14fef took 2 h 34 min,
   and commit 0f1380a took 6,792 s for `make test` alone, in a run stopped
