@@ -271,13 +271,14 @@ the lock unit, and the loop core, discriminators and divider.
 
 That run took 2 h 7 min of wall time on a machine shared with other work
 at a load average of 13 to 19, on top of ``make test``. Now the counters
-cost only their share of ``make test``: in runs side by side with and
-without them, ``sched_full_load`` took 48 s and 75 s of processor time,
-``fft_engine_rate`` 22 s and 29 s, ``top_multi`` 17 s and 33 s and
-``top_acq_rate`` 35 s and 59 s, and the default top level 302 s and 352 s
-to build. With counters in the twiddle ROM the default top level took
-596 s to build and ``fft_engine_rate`` 42 s to run, because Verilator no
-longer turns the ROM's case into a table (``dv/coverage/coverage.vlt``).
+cost only their share of ``make test``. In runs side by side on an otherwise
+idle machine, with and without them, ``sched_full_load`` took 82 s and 51 s
+of processor time, ``fft_engine_rate`` 29 s and 23 s, ``top_multi`` 30 s and
+17 s and ``top_acq_rate`` 62 s and 35 s. Built afresh with an empty ccache,
+the 56 models of ``make test`` took 2,869 s and 2,443 s, the default top
+level 411 s and 302 s. With counters in the twiddle ROM the default top level
+took 596 s to build and ``fft_engine_rate`` 42 s to run, because Verilator
+no longer turns the ROM's case into a table (``dv/coverage/coverage.vlt``).
 
 Functional cover points
 =======================

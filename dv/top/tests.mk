@@ -108,7 +108,8 @@ TESTS_LONG += $(addprefix top_,$(TOP_TESTS_LONG))
 # run-time objects are compiled at -O3, as in the unit models (see the
 # top-level Makefile).
 define TOP_BUILD_RULE
-$(TOP_BUILD)/top_$(1)/Vdgn_top: $(TOP_CXX_SRC) $(TOP_CXX_HDR) $(TOP_RTL) $(TOP_SV_CHECK)
+$(TOP_BUILD)/top_$(1)/Vdgn_top: $(TOP_CXX_SRC) $(TOP_CXX_HDR) $(TOP_RTL) $(TOP_SV_CHECK) \
+                                $(filter %.vlt,$(COV_FLAGS))
 	+@$(PYTHON3) $(TOP_ROOT)/scripts/verilate.py --runtime $(TOP_BUILD)/runtime --jobs 2 \
 	  --make OPT_FAST=$(TOP_CXXOPT_$(1)) --make OPT_SLOW=-O0 --make OPT_GLOBAL=-O3 \
 	  --mdir $(TOP_BUILD)/top_$(1)/obj --log $(TOP_BUILD)/top_$(1)/build.log -- \

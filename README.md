@@ -123,17 +123,19 @@ fails. A failing test still fails `make test`. The method and the last
 figures are in the coverage document (`doc/coverage.rst`).
 
 Toggle coverage is left out of CI. It is not part of the requirement's
-figure, and the line counters alone nearly double the run time of the
-top-level tests. In runs side by side on this machine, which other work
-loaded, the counters took `sched_full_load` from 48 s to 75 s of processor
-time, `fft_engine_rate` from 22 s to 29 s, `top_multi` from 17 s to 33 s and
-`top_acq_rate` from 35 s to 59 s, and the build of the default top level
-from 302 s to 352 s. The twiddle ROM of the FFT, a generated constant table
-whose entries the twiddle tests check against its generator, carries no
-counters (`dv/coverage/coverage.vlt`): with a counter in each of its case
-arms Verilator no longer turns the case into a table, and the default top
-level then took 596 s to build, the forward FFT pipeline model 75 s instead
-of 31 s, and `fft_engine_rate` 42 s to run.
+figure, and the line counters alone make the top-level tests about 1.8 times
+as long. In runs side by side on an otherwise idle machine the counters took
+`sched_full_load` from 51 s to 82 s of processor time, `fft_engine_rate`
+from 23 s to 29 s, `top_multi` from 17 s to 30 s and `top_acq_rate` from
+35 s to 62 s. Built afresh with an empty ccache on a loaded machine, the 56
+models of `make test` took 2,443 s of processor time without counters and
+2,869 s with them, the default top level 302 s and 411 s. The twiddle ROM of
+the FFT, a generated constant table whose entries the twiddle tests check
+against its generator, carries no counters (`dv/coverage/coverage.vlt`):
+with a counter in each of its case arms Verilator no longer turns the case
+into a table, and the default top level then took 596 s to build, the
+forward FFT pipeline model 75 s instead of 31 s, and `fft_engine_rate` 42 s
+to run.
 
 ### Mutants in CI
 
@@ -194,7 +196,7 @@ table below with the reason and its last result. The acquisition rate
 |---|---|---|
 | `top_capacity` | 64 channels at 40.92 Msps for 20 ms of simulated time | passed, utilization 50.2%, 598 s of processor time, after the scheduler's area cut |
 | `top_r1` | full load, 16 channel-samples per clock for 20 ms | passed, no overrun, after the scheduler's area cut |
-| `top_rf_live` | LAST RESULT | |
+| `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on ec76f0e, 268 s of processor time with the coverage counters |
 | `top_acq_s5_live` | 32 codes over 21 bins on the RF port | |
 | `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed, records and 571 readbacks matched the model |
 
