@@ -141,7 +141,7 @@ to run.
 
 `make mutants` runs every row of the mutant table (`dv/mutants/table.tsv`).
 `make mutants-ci` runs the fixed list of `dv/mutants/ci_rows.txt`, 120 of the
-156 rows, because the 143 rows of the unit tests took 1,970 s of processor
+158 rows, because the 143 rows of the unit tests took 1,970 s of processor
 time in one run with the coverage builds, about 16 minutes on two cores,
 where `make mutants-ci` has about 12. The list holds every row of the first
 draw (m001 to m048), at least two rows of every unit with at least half of
@@ -200,8 +200,12 @@ table below with the reason and its last result. The acquisition rate
 | `top_capacity` | 64 channels at 40.92 Msps for 20 ms of simulated time | passed, utilization 50.2%, 598 s of processor time, after the scheduler's area cut |
 | `top_r1` | full load, 16 channel-samples per clock for 20 ms | passed, no overrun, after the scheduler's area cut |
 | `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on ec76f0e, 268 s of processor time with the coverage counters |
-| `top_acq_s5_live` | 32 codes over 21 bins on the RF port | |
+| `top_acq_s5_live` | 32 codes over 21 bins on the RF port | no result recorded |
 | `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed, records and 571 readbacks matched the model |
+| `top_tick5` | Channel 3, started with ticks disabled, owes every tick, so ticks 0 to 3 wait in the four-entry queue and ticks 4 and 5 each force the oldest marker out with channel 3 missing. Six ticks at the shortest tick period of 524,288 instants take 3.1 million clocks | passed with the test code of 4c1a6a5, 126 s of processor time |
+| `top_blank` | One satellite on two streams meets a pulse train from 150 ms on. The channel on the blanked stream keeps phase lock at ticks 1 and 2 and the other loses it, and BLANK_COUNT is checked against the model. Three ticks take 1.64 million instants. Blanking stays in `make test` through `top_blank_rf` and `top_blank_edge` | passed, 81 s |
+| `top_pair_boc` | BOC(1,1) sine and cosine pairs with 4,092-chip memory codes, one with bump-jump, and a secondary sync declared in the second 32-sign window. The fifth tick, after the sync, comes at 2.25 million instants. BOC codes stay in `make test` through `top_boc_codes`, secondary sync through `top_r5_r9_sync_pending_pilot_half` and `top_lol_fade_step_pilot` | passed, 112 s |
+| `top_acq_stream` | Streamed searches of two codes of seven bins in groups of six with K = 17 at N = 4,096, two streamed dwells, a half-block streamed search and the refusal of a dwell that cannot keep up, at the live rate of one instant every four clocks: 1.8 million clocks. The streamed dwell stays in `make test` through `top_acq_dwell_streamed`, and a streamed search through `top_acq_overrun` and the acquisition unit tests | passed, 114 s |
 
 ### Other targets
 

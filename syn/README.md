@@ -166,6 +166,11 @@ processor (resets of seven request flags) has changed, so their rows are of
 the earlier commits named in them and were not measured on the current
 design.
 
+On e808a13 the scheduler was synthesized again, after START gained the
+flag that puts a channel in the set of a tick arriving between its tick
+read and its activation. Its worst path runs from `i_cmd` to `o_wb_ready`,
+port to port.
+
 On 729e80b the time base was synthesized again, after it gained a bit per
 channel for a tick latch on its way and the hold of a stopped channel's
 oldest tick. The event queue gained two tick push outputs in the same
@@ -203,7 +208,8 @@ lane to `o_tick_push_channel`.
 | Scheduler, before the area cut | 170,848 | 408.9 | 512.9 | c6a59cf | `make synth-unit UNIT=sched` |
 | Scheduler, before the START range checks | 139,156 | 195.6 | 411.2 | 1333d62 | `make synth-unit UNIT=sched` |
 | Scheduler, before the code memory bound | 147,920 | 192.3 | 407.4 | 89f188e | `make synth-unit UNIT=sched` |
-| Scheduler | 151,251 | 175.0 | 398.9 | 74c3936 | `make synth-unit UNIT=sched` |
+| Scheduler, before the START tick flag | 151,251 | 175.0 | 398.9 | 74c3936 | `make synth-unit UNIT=sched` |
+| Scheduler | 151,692 | 324.0 | 471.7 | e808a13 | `make synth-unit UNIT=sched` |
 | Sample ring, before the area cut | 108,488 | 966.3 | 1,446.1 | c6a59cf | `make synth-unit UNIT=ring` |
 | Sample ring | 64,103 | 439.5 | 1,260.1 | fe14fef | `make synth-unit UNIT=ring` |
 | Code memory | 1,407 | 1,463.0 | 1,543.1 | fe14fef | `make synth-unit UNIT=codemem` |
@@ -424,6 +430,7 @@ table below gives the state of every unit that has been started.
 | Unit | Cells | State | Make target |
 |------|------:|-------|-------------|
 | Time base | 23,405 | Routed, met at both corners, no DRC violation | `make pnr UNIT=timebase` |
+| Time base with tick latches on their way | 25,724 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 3.8 ps | `make pnr UNIT=timebase` |
 | Event queue | 4,287 | Global routing failed on congestion, missed after two runs | `make pnr UNIT=evq` |
 | Code memory | 1,407 | Globally routed, detailed routing stopped on memory, missed after two runs | `make pnr UNIT=codemem` |
 | Event queue, macro row | 4,287 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 5.2 ps, power grid check failed, missed after three runs | `make pnr UNIT=evq` |
@@ -589,6 +596,32 @@ strap pitch, would be the next step.
 | Macros | 16 (1,634.3 um2) |
 | Peak memory (MiB) | 6,016 (detailed routing) |
 
+The time base was laid out again on b4e7bc6, with the bit per channel for
+a tick latch on its way and the register clock of the port constraints,
+with `make pnr UNIT=timebase FLOW_JOBS=3` on three cores of a shared
+machine. The run took 1 hour 22 minutes at a peak of 8,880 MiB in detailed
+routing and ended with no DRC violation and no unrouted net. Setup is met
+at both corners (258.3 ps at WC, 448.2 ps at BC) and hold at WC (91.1 ps),
+but hold at BC fails by 3.8 ps (-53.8 ps in all), so the target failed.
+Like the front end and the event queue, the time base misses hold at BC by
+a few picoseconds after detailed routing, where the flow no longer repairs
+hold. A hold margin in the flow's repair was not tried. The time base RTL
+gained the stream-start rule of tick sets on e808a13, after this layout.
+
+| Figure | Time base, routed on b4e7bc6 |
+|--------|-----------------------------:|
+| Setup WNS / TNS at WC (ps) | 258.3 / 0.0 |
+| Setup WNS / TNS at BC (ps) | 448.2 / 0.0 |
+| Hold WNS / TNS at WC (ps) | 91.1 / 0.0 |
+| Hold WNS / TNS at BC (ps) | -3.8 / -53.8 |
+| DRC count | 0 |
+| Unrouted nets | 0 |
+| Core area (um2) | 7,866.8 |
+| Utilization | 45.1 % |
+| Standard-cell area (um2) | 3,551.8 |
+| Macros | 0 |
+| Peak memory (MiB) | 8,880 (detailed routing) |
+
 The front end was first run on 995d58f. After clock tree synthesis the
 flow reported 300.1 ps of setup slack and no negative slack, with a minimum
 period of 2,754.9 ps for `core_clk` and 11,011.1 ps for `sample_clk`.
@@ -618,7 +651,7 @@ come from synthesis (section 4).
 | Unit | Cells | Slack WC (ps) | Reason |
 |------|------:|--------------:|--------|
 | FFT engine, both pipelines | 678,550 | 335.2 | Too large for the 24 GiB build machine |
-| Scheduler | 151,251 | 175.0 | Too large for the 24 GiB build machine |
+| Scheduler | 151,692 | 324.0 | Too large for the 24 GiB build machine |
 | Detector | 100,909 | 310.5 | Too large for the 24 GiB build machine |
 | Acquisition input | 85,544 | 215.2 | Too large for the 24 GiB build machine |
 | Sample ring | 64,103 | 439.5 | Too large for the 24 GiB build machine |
