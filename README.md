@@ -359,32 +359,29 @@ also named in `dv/known_issues.txt`.
   channels whose code periods are shorter than a block. This is a limit of
   the specification. No top-level run at full load with secondary-code
   searches was made.
-- Only the time base has a layout that meets every check (`make pnr
-  UNIT=timebase`, setup slack 395.9 ps at WC and 502.3 ps at BC, hold
-  42.6 ps and 7.3 ps, no DRC violation), and it was run with the port delays
-  taken from the clock at the port, before the change to the register
-  clock. Its routed netlist passes the nine time base unit tests in Icarus
-  Verilog from unknown flops (`make gate-timebase`). That layout predates
-  the time base's two ports for tick latches on their way, so the gate-level
-  run needs a new layout and has not been run since. The front end is routed
-  with no DRC violation and meets setup at both corners (277.3 ps at WC,
-  459.1 ps at BC) and hold at WC (65.3 ps), but misses hold at BC by 6.6 ps
-  (-25.4 ps in all) on registered outputs to its ports, whose budget asks
-  for 5 % of the period of hold after the edge. The flow repairs hold only up
-  to global routing. It is listed as missed after two runs, and its
-  detailed routing took 18,891 MiB. The event queue and the code memory
-  were each run twice with `make pnr UNIT=<unit>` and are listed as missed
-  with their best figures in the implementation notes (`syn/README.md`).
-  With floorplans of their own both now pass global routing without
-  overflow (`make pnr-step UNIT=<unit> PNR_STEP=grt`: event queue 202.3 ps
-  setup and 6.5 ps hold slack, code memory 804.0 ps and 1.8 ps), and neither
-  has been detail-routed with them. The host interface, floorplanned at
-  20 % for its 8,267 ports, was stopped in detailed placement and has no
-  routed figure. The correlator lane, lock unit and loop processor have not
-  been laid out, and at the front end's routing memory they are not
-  expected to fit a 24 GiB machine. The rows of the synthesis table name
-  their commits, and those of the host interface, acquisition input and
-  loop processor predate their latest RTL changes. The whole-design timing
+- No unit has a layout that meets every check. The units routed with no DRC
+  violation all meet setup at both corners and hold at WC, and miss hold at
+  BC by a few picoseconds, because the flow repairs hold only up to global
+  routing and with no margin: the time base (`make pnr UNIT=timebase` on
+  b4e7bc6, -3.8 ps), the front end (`make pnr UNIT=fe` on 150a75c, -6.6 ps
+  on registered outputs to its ports, detailed routing at 18,891 MiB) and
+  the event queue (`make pnr UNIT=evq` on 083af75, -5.2 ps), whose final
+  report also failed its power grid check on the rows east of its macros.
+  Each is listed as missed with these figures after two or three runs, and
+  `syn/README.md` gives every figure. The next step for all three is a hold
+  margin in the flow's repair, which was not tried, so the front end's third
+  run with it was not made. The routed time base netlist of b4e7bc6 passes
+  the ten time base unit tests of that commit in Icarus Verilog from unknown
+  flops (`make gate-timebase` on that commit), and the time base RTL has
+  gained the stream-start rule of tick sets since. The event queue's RTL was
+  restructured after its layout (ready from registered state only), and that
+  was not laid out. The code memory was not detail-routed with its new
+  floorplan, and the host interface, floorplanned at 20 % for its 8,267
+  ports, has no routed figure. The correlator lane, lock unit and loop
+  processor have not been laid out, and at the front end's routing memory
+  they are not expected to fit a 24 GiB machine. The rows of the synthesis
+  table name their commits, and those of the acquisition input and loop
+  processor predate their latest RTL changes. The whole-design timing
   (`make synth`) is of 1333d62, and the whole design is far above the size
   at which the flow places and routes whole.
 - A correlator lane is 75,601 cells (`make synth-unit UNIT=lane`), 21% less
@@ -497,7 +494,11 @@ also named in `dv/known_issues.txt`.
   sample, where the generator's short chunk at a period end may also hold a
   lane.
 - With blanking enabled, the last 15 instants before a pause in playback
-  reach the stream only when the next beats arrive.
+  reach the stream only when the next beats arrive. The pre-extension of a
+  pulse needs the 15 instants after a sample before that sample can leave
+  the blanker, so this is a limit of the blanking window and not a loss. A
+  host that wants the end of a snapshot processed follows it with at least
+  15 instants of padding, which no test shows.
 - The power-up rule of the async FIFOs, both resets for eight clocks of the
   slower clock, is proved only with both clocks running through the reset.
   With one clock stopped for part of it the proofs fail, so the
@@ -514,7 +515,7 @@ also named in `dv/known_issues.txt`.
   (`top_powerup_idle` names them in a note). The specification gives them no
   reset value and the AXI protocol ignores them then, so they are listed and
   not failed. A 4-state simulation would show them unknown. Every control
-  output, and every one of the 410 registers read after power-up, matched
+  output, and every one of the 411 registers read after power-up, matched
   the specification's reset value or agreed across the initial states.
 - Only the power-up and reset tests run the synchronizers with their
   simulated jitter (`+dgn_sync_jitter`). The other top-level tests run
