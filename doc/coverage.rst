@@ -117,18 +117,15 @@ below.
 Results
 =======
 
-The figures below are those of the last separate coverage run, which
-rebuilt every test with coverage, before ``make test`` became the coverage
-run and before the twiddle ROM of the FFT lost its counters (its 3,869 table
-lines are in the FFT figures below). They were measured by the former
-``make coverage`` with ``COV_JOBS=3 COV_RUN_JOBS=3``. A run of all 261 tests
-was followed by reruns, given in ``COV_TESTS``, of the tests added for the
-cover points in the next section, which replaced their data and kept that
-of the other tests. All 266 tests passed, and the target passed.
+The figures below were measured by ``make coverage`` on the data of the
+``make test`` of ``.ci/run`` on a clean clone of c6927df, in which all 339
+tests passed or failed as listed (``model_accuracy``). The twiddle ROM of the
+FFT carries no counters, so the FFT figures leave out its table lines. The
+two exclusions match four points that no test reached.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
-   :widths: 16 14 12 12 14 12 12 8
+   :widths: 16 14 12 12 14 12 12
 
    * - Unit
      - Lines hit
@@ -137,15 +134,13 @@ of the other tests. All 266 tests passed, and the target passed.
      - Branches hit
      - Branches
      - Branch %
-     - Excluded
    * - acq
-     - 911
-     - 919
-     - 99.1
-     - 407
-     - 411
+     - 920
+     - 925
+     - 99.5
+     - 410
+     - 414
      - 99.0
-     - 0
    * - codegen
      - 205
      - 205
@@ -153,7 +148,6 @@ of the other tests. All 266 tests passed, and the target passed.
      - 97
      - 97
      - 100.0
-     - 0
    * - common
      - 181
      - 181
@@ -161,15 +155,13 @@ of the other tests. All 266 tests passed, and the target passed.
      - 99
      - 101
      - 98.0
-     - 0
    * - det
-     - 506
-     - 508
+     - 511
+     - 513
      - 99.6
      - 211
      - 213
      - 99.1
-     - 0
    * - fe
      - 281
      - 281
@@ -177,47 +169,41 @@ of the other tests. All 266 tests passed, and the target passed.
      - 132
      - 132
      - 100.0
-     - 0
    * - fft
-     - 4,966
-     - 5,008
+     - 866
+     - 873
      - 99.2
-     - 4,457
-     - 4,494
-     - 99.2
-     - 0
+     - 431
+     - 437
+     - 98.6
    * - host
-     - 686
-     - 687
+     - 702
+     - 703
      - 99.9
-     - 404
-     - 405
+     - 413
+     - 414
      - 99.8
-     - 2
    * - lane
-     - 548
-     - 548
+     - 563
+     - 563
      - 100.0
-     - 162
-     - 162
+     - 166
+     - 166
      - 100.0
-     - 0
    * - lock
-     - 542
-     - 557
-     - 97.3
-     - 279
-     - 289
-     - 96.5
-     - 0
+     - 612
+     - 620
+     - 98.7
+     - 320
+     - 327
+     - 97.9
    * - loop
-     - 870
      - 886
-     - 98.2
-     - 441
-     - 458
+     - 898
+     - 98.7
+     - 447
+     - 464
      - 96.3
-     - 0
    * - ring
      - 144
      - 144
@@ -225,23 +211,20 @@ of the other tests. All 266 tests passed, and the target passed.
      - 54
      - 54
      - 100.0
-     - 0
    * - sched
-     - 598
-     - 600
+     - 627
+     - 629
      - 99.7
-     - 235
-     - 237
-     - 99.2
-     - 0
+     - 252
+     - 253
+     - 99.6
    * - timebase
-     - 272
-     - 274
-     - 99.3
-     - 88
-     - 91
-     - 96.7
-     - 0
+     - 320
+     - 321
+     - 99.7
+     - 98
+     - 101
+     - 97.0
    * - top
      - 40
      - 40
@@ -249,29 +232,21 @@ of the other tests. All 266 tests passed, and the target passed.
      - 25
      - 25
      - 100.0
-     - 0
-   * - Total
-     - 10,750
-     - 10,838
-     - 99.2
-     - 7,091
-     - 7,169
-     - 98.9
-     - 2
+   * - total
+     - 6,858
+     - 6,896
+     - 99.4
+     - 3,155
+     - 3,198
+     - 98.7
 
-The last column counts the excluded lines, and the same two exclusions
-remove two branch arms. Counted the stricter way of ``verilator_coverage``,
-where a line needs every point on it hit in every instance, 92.0% of the
-lines (10,050 of 10,840) are covered before exclusions. The 88 lines and 78
-branch arms that were missed lie in 59 areas of at most four missed lines
-each.
-The largest are in the acquisition input chain and replica, the twiddle
-generator and write sequencer of the FFT, the C/N0, search and sync parts of
-the lock unit, and the loop core, discriminators and divider.
+The missed lines lie in small areas of at most seven lines each, the largest
+in the loop unit's discriminators, core and divider, the acquisition input
+chain and replica, the twiddle generator and write sequencer of the FFT, and
+the search, sync, C/N0 and symbol parts of the lock unit.
 
-That run took 2 h 7 min of wall time on a machine shared with other work
-at a load average of 13 to 19, on top of ``make test``. Now the counters
-cost only their share of ``make test``. In runs side by side on an otherwise
+The former separate coverage run took 2 h 7 min of wall time on top of
+``make test``. Now the counters cost only their share of ``make test``. In runs side by side on an otherwise
 idle machine, with and without them, ``sched_full_load`` took 82 s and 51 s
 of processor time, ``fft_engine_rate`` 29 s and 23 s, ``top_multi`` 30 s and
 17 s and ``top_acq_rate`` 62 s and 35 s. Built afresh with an empty ccache,
@@ -283,8 +258,8 @@ no longer turns the ROM's case into a table (``dv/coverage/coverage.vlt``).
 Functional cover points
 =======================
 
-All 145 points of the point table were hit, except the waived one, by 65
-top-level tests. Every cover statement of the checkers bound into the unit
+All 145 points of the point table were hit, except the waived one, by the
+93 top-level tests of the same run. Every cover statement of the checkers bound into the unit
 testbenches (the detector's candidate and record queues and the replayed
 asynchronous FIFO) was hit.
 

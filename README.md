@@ -267,7 +267,7 @@ requirement's targets are given beside them unchanged.
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
 | Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners, worst slack 125.9 ps (lock unit on 74c3936, a path between ports). After their area cut the scheduler has 175.0 ps, with the START range and code memory checks, and the sample ring 439.5 ps at WC. The time base, placed and routed, has 395.9 ps of setup slack at WC and 7.3 ps of hold slack at BC, with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, tables in `syn/README.md` |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | the acquisition input (215.2 ps at WC), the FFT engine (678,550 cells, 335.2 ps) and the detector (310.5 ps) meet 3,055 ps before placement at both corners. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
-| Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: lock 97.3% of lines, loop 96.3% of branches, whole RTL 99.2% of lines and 98.9% of branches; 144 of 145 cover points hit, one waived with its reason | `make coverage`, per-unit table in the coverage document |
+| Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.7% of lines and 96.3% of branches, whole RTL 99.4% of lines and 98.7% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` of `.ci/run` on c6927df | `make test` then `make coverage`, per-unit table in the coverage document |
 
 The accuracy rows are measured on the bit-exact model of the specification,
 as the specification's tracking accuracy section defines them. Each window
@@ -426,14 +426,9 @@ also named in `dv/known_issues.txt`.
   `make mutants-ci` started, so with its 124 rows and `make formal-ci` it
   would have passed the 120-minute limit as well. The run fits that limit on
   an eight-core machine only.
-- `make test` is now the coverage run and `make coverage` checks its data in
-  `.ci/run`. The per-unit figures of the coverage document and of Measured
-  results are those of the last separate coverage run, which rebuilt every
-  test with coverage (every unit at 96.3% or more of its lines and branches,
-  144 of the 145 cover points hit and one waived), and have not yet been
-  taken from a full instrumented `make test`. Since then the twiddle ROM of
-  the FFT carries no counters, which takes its 3,869 table lines out of the
-  FFT unit's figure.
+- Toggle coverage is not measured. The line counters of `make test` make the
+  top-level tests about 1.8 times as long, and toggle counters would add to
+  that in CI, where the requirement's figure asks for lines and branches.
 - `make formal` ran in full three times with all 17 proofs passing, the
   last pinned to two cores in 8 min 27 s, before the change of the clear
   handshake. After it, the five async FIFO proofs were run again and pass,
