@@ -139,7 +139,7 @@ without pinning and with two simulation processes running beside it.
    * - sched_cover
      - dgn_sched, dispatch, write-back and next block of a channel
      - smtbmc bitwuzla
-     - pass, cover, depth 35
+     - pass, cover, depth 40
      - 126 / 111
      - yes
    * - ring_reader_words
@@ -169,8 +169,9 @@ without pinning and with two simulation processes running beside it.
      - 5 / 5
      - yes
 
-The cover traces reach the first dispatch at step 22, its write-back at step
-24 and the next block of the same channel at step 34 (sched_cover), the first
+The cover traces reach the first dispatch at step 23, its write-back at step
+25 and the next block of the same channel at step 35 (sched_cover, whose
+depth went from 35 to 40 when START gained its code memory check), the first
 word read after power-up at step 32 and the read after two write-side clears
 at step 51 (async_fifo_cover) and a full candidate queue at step 34
 (det_cover). The two clocks of the asynchronous

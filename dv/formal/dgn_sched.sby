@@ -11,7 +11,7 @@ bmc: mode bmc
 bmc: depth 35
 bmc: timeout 2700
 cover: mode cover
-cover: depth 35
+cover: depth 40
 cover: timeout 1500
 # Traces are written by yosys sim from the witness, because reading every
 # signal back from bitwuzla took minutes per trace
