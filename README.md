@@ -401,8 +401,8 @@ also named in `dv/known_issues.txt`.
   code length and pair flag of every channel and select them in the command
   engine, brought the scheduler to 147,920 cells with 192.3 ps of slack at WC,
   and the code memory bound, with its memory flags per channel and a
-  multiplier in a second stage of the check, to 151,251 cells with 175.0 ps
-  (`make synth-unit UNIT=sched`).
+  multiplier in a second stage of the check, and the START tick flag to
+  151,692 cells with 324.0 ps (`make synth-unit UNIT=sched` on e808a13).
 - Mutation testing (`make mutants`, deliberate faults planted in copies of the
   RTL): the table holds 158 rows, and CI runs the 120 of
   `dv/mutants/ci_rows.txt` (`make mutants-ci`, see Running). In one run of
@@ -440,6 +440,11 @@ also named in `dv/known_issues.txt`.
   ten assertions open after 16 minutes. The time limits allow about ten
   times each proof's processor time, so a heavily loaded machine can still
   fail a proof on time.
+  START takes one clock more since its code memory check, so the
+  scheduler's cover proof now reaches the next block of a channel at step 35
+  and runs to 40 steps, and its order proof at 35 steps reaches less far
+  past a START than before. The full `make formal` was not run after the
+  changes to the scheduler, lock unit, time base and event queue.
 - The command queue checker of the proofs is also bound into the host unit
   tests and every top-level build, and the scheduler and ring reader
   checkers into their own unit tests only. Bound at top level as well, those
@@ -488,6 +493,42 @@ also named in `dv/known_issues.txt`.
   produces wrong chips. LFSR codes were not measured above 31/32 chip per
   sample, where the generator's short chunk at a period end may also hold a
   lane.
+- A channel started while ticks are disabled latches no tick, and if ticks
+  are enabled later it is in the set of every tick, so each marker waits for
+  it until it stops or a fifth tick forces the marker out with the channel
+  missing (`top_tick5`, a long test). This is the rule of the specification,
+  and a host that enables ticks restarts such channels.
+- The top-level model does not apply the stream-start rule of tick sets,
+  under which a stream's channels join the set of a tick only if the stream
+  started at or before it, and it skips every tick before a channel's first
+  instant where the RTL skips one. No top-level test reaches that case,
+  which was found by reading the model. The unit test
+  `timebase_skipped_tick` checks the rule on the RTL.
+- `top_evq_search` allows a tracking channel to fall at most four blocks
+  behind its stream's write block while seven pilot channels hold dumps for
+  their secondary-code searches. The four blocks were derived for the test
+  from the lock unit's rule that other channels' events pass, and the
+  specification states no such figure.
+- Gate-level checks (`dv/gate/`, none in CI). `make gate-units` runs the
+  unit tests of the time base and event queue on their synthesized netlists
+  in Icarus Verilog from unknown flops, and those of the code memory and
+  front end in Verilator from random flops, because Icarus 13 does not read
+  their testbenches. The host interface's unit tests read and force signals
+  inside its RTL and do not run on its netlist. The netlist of the whole
+  design from unknown state was not simulated: the smallest build
+  synthesized whole has 2,483,368 cells, and Icarus ran out of memory on it
+  at 14.4 GiB. `make gate-reset-host` stands in for the host interface alone
+  (handshake outputs and interrupt known after reset, ID register read),
+  and does not cover 1PPS or the valids of the other units. `make gate-top`
+  runs one playback channel to its measurement records with the netlists of
+  the time base, event queue, code memory, front end and host interface in
+  place of their RTL, checked by the model. The lanes, scheduler, lock unit,
+  loop processor, sample ring and acquisition units were not swapped in: a
+  build with the lock, loop and ring netlists did not finish Verilator's
+  conversion in 40 minutes, the cross-unit checker reads signals inside the
+  scheduler, and the FFT engine takes about two hours to synthesize. These
+  runs used the netlists of 083af75, before this release's changes to the
+  time base, event queue, lock unit and scheduler.
 - With blanking enabled, the last 15 instants before a pause in playback
   reach the stream only when the next beats arrive. The pre-extension of a
   pulse needs the 15 instants after a sample before that sample can leave
