@@ -200,7 +200,7 @@ table below with the reason and its last result. The acquisition rate
 | `top_capacity` | 64 channels at 40.92 Msps for 20 ms of simulated time | passed, utilization 50.2%, 598 s of processor time, after the scheduler's area cut |
 | `top_r1` | full load, 16 channel-samples per clock for 20 ms | passed, no overrun, after the scheduler's area cut |
 | `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on ec76f0e, 268 s of processor time with the coverage counters |
-| `top_acq_s5_live` | 32 codes over 21 bins on the RF port | no result recorded |
+| `top_acq_s5_live` | review case S5 on the live RF port: 32 codes over 21 bins, N = 4,096, K = 16, 16.7 million core clocks | passed on ec76f0e, 1,769 s of processor time with the coverage counters |
 | `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed, records and 571 readbacks matched the model |
 | `top_tick5` | Channel 3, started with ticks disabled, owes every tick, so ticks 0 to 3 wait in the four-entry queue and ticks 4 and 5 each force the oldest marker out with channel 3 missing. Six ticks at the shortest tick period of 524,288 instants take 3.1 million clocks | passed with the test code of 4c1a6a5, 126 s of processor time |
 | `top_blank` | One satellite on two streams meets a pulse train from 150 ms on. The channel on the blanked stream keeps phase lock at ticks 1 and 2 and the other loses it, and BLANK_COUNT is checked against the model. Three ticks take 1.64 million instants. Blanking stays in `make test` through `top_blank_rf` and `top_blank_edge` | passed, 81 s |
