@@ -101,6 +101,21 @@ mutant rows below), each as a timed step. Its budget is 90 minutes with the
 whole script pinned to two cores (`taskset -c 0,1 bash .ci/run` on a clean
 clone with an empty `HOME`), and it aims at 30 minutes on eight cores.
 
+`.ci/run` was timed on clean clones of 9fbb92f with an empty `HOME`, two
+runs side by side on the eight-core development machine. Pinned to cores 0
+and 1 (`taskset -c 0,1`) it passed in 4,137 s (69 minutes): `make lint`
+123 s, `make test` 3,125 s (338 passed, and `model_accuracy` failed
+as listed), `make coverage` 9 s, `make elab` 21 s, `make formal-ci`
+75 s and `make mutants-ci` 783 s (115 rows killed and 5
+waived or proved equivalent). Its `make test` took 2,203 s of processor
+time for the 52 unit models, 825 s for the three top-level models, 367 s
+for the unit tests and 2,713 s for the top-level tests, and the mutant rows
+1,435 s. Pinned to the other six cores (`taskset -c 2-7`) at the same
+time it passed in 1,508 s (25 minutes): `make lint` 17 s, `make test`
+1,061 s, `make coverage` 9 s, `make elab` 24 s, `make formal-ci` 83 s and
+`make mutants-ci` 314 s. It was not timed on all eight cores alone. The
+later commits change only documents.
+
 ### Coverage in CI
 
 The instrumented run is the test run. Every model that `make test` builds,
@@ -197,15 +212,15 @@ table below with the reason and its last result. The acquisition rate
 
 | Test | Reason | Last result |
 |---|---|---|
-| `top_capacity` | 64 channels at 40.92 Msps for 20 ms of simulated time | passed, utilization 50.2%, 598 s of processor time, after the scheduler's area cut |
-| `top_r1` | full load, 16 channel-samples per clock for 20 ms | passed, no overrun, after the scheduler's area cut |
-| `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on ec76f0e, 268 s of processor time with the coverage counters |
-| `top_acq_s5_live` | review case S5 on the live RF port: 32 codes over 21 bins, N = 4,096, K = 16, 16.7 million core clocks | passed on ec76f0e, 1,769 s of processor time with the coverage counters |
-| `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed, records and 571 readbacks matched the model |
-| `top_tick5` | Channel 3, started with ticks disabled, owes every tick, so ticks 0 to 3 wait in the four-entry queue and ticks 4 and 5 each force the oldest marker out with channel 3 missing. Six ticks at the shortest tick period of 524,288 instants take 3.1 million clocks | passed with the test code of 4c1a6a5, 126 s of processor time |
-| `top_blank` | One satellite on two streams meets a pulse train from 150 ms on. The channel on the blanked stream keeps phase lock at ticks 1 and 2 and the other loses it, and BLANK_COUNT is checked against the model. Three ticks take 1.64 million instants. Blanking stays in `make test` through `top_blank_rf` and `top_blank_edge` | passed, 81 s |
-| `top_pair_boc` | BOC(1,1) sine and cosine pairs with 4,092-chip memory codes, one with bump-jump, and a secondary sync declared in the second 32-sign window. The fifth tick, after the sync, comes at 2.25 million instants. BOC codes stay in `make test` through `top_boc_codes`, secondary sync through `top_r5_r9_sync_pending_pilot_half` and `top_lol_fade_step_pilot` | passed, 112 s |
-| `top_acq_stream` | Streamed searches of two codes of seven bins in groups of six with K = 17 at N = 4,096, two streamed dwells, a half-block streamed search and the refusal of a dwell that cannot keep up, at the live rate of one instant every four clocks: 1.8 million clocks. The streamed dwell stays in `make test` through `top_acq_dwell_streamed`, and a streamed search through `top_acq_overrun` and the acquisition unit tests | passed, 114 s |
+| `top_capacity` | 64 channels at 40.92 Msps for 20 ms of simulated time | passed on a032646, 647 s of processor time with the coverage counters |
+| `top_r1` | full load, 16 channel-samples per clock for 20 ms | passed on a032646, 657 s of processor time with the coverage counters |
+| `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on a032646, 237 s of processor time with the coverage counters |
+| `top_acq_s5_live` | review case S5 on the live RF port: 32 codes over 21 bins, N = 4,096, K = 16, 16.7 million core clocks | passed on a032646, 1,674 s of processor time with the coverage counters |
+| `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed on a032646, 1,770 s of processor time with the coverage counters |
+| `top_tick5` | Channel 3, started with ticks disabled, owes every tick, so ticks 0 to 3 wait in the four-entry queue and ticks 4 and 5 each force the oldest marker out with channel 3 missing. Six ticks at the shortest tick period of 524,288 instants take 3.1 million clocks | passed on a032646, 268 s of processor time with the coverage counters |
+| `top_blank` | One satellite on two streams meets a pulse train from 150 ms on. The channel on the blanked stream keeps phase lock at ticks 1 and 2 and the other loses it, and BLANK_COUNT is checked against the model. Three ticks take 1.64 million instants. Blanking stays in `make test` through `top_blank_rf` and `top_blank_edge` | passed on a032646, 176 s of processor time with the coverage counters |
+| `top_pair_boc` | BOC(1,1) sine and cosine pairs with 4,092-chip memory codes, one with bump-jump, and a secondary sync declared in the second 32-sign window. The fifth tick, after the sync, comes at 2.25 million instants. BOC codes stay in `make test` through `top_boc_codes`, secondary sync through `top_r5_r9_sync_pending_pilot_half` and `top_lol_fade_step_pilot` | passed on a032646, 229 s of processor time with the coverage counters |
+| `top_acq_stream` | Streamed searches of two codes of seven bins in groups of six with K = 17 at N = 4,096, two streamed dwells, a half-block streamed search and the refusal of a dwell that cannot keep up, at the live rate of one instant every four clocks: 1.8 million clocks. The streamed dwell stays in `make test` through `top_acq_dwell_streamed`, and a streamed search through `top_acq_overrun` and the acquisition unit tests | passed on a032646, 233 s of processor time with the coverage counters |
 
 ### Other targets
 
@@ -419,13 +434,6 @@ also named in `dv/known_issues.txt`.
   Testing gives every row's result in the section of its rows. Rows m452
   and m453 of the code memory bound were added after that run and were
   killed in a run of the lock and scheduler rows, with m123 and m451.
-- `.ci/run` has not been shown to fit 90 minutes on a two-core machine.
-  Pinned to two cores of a loaded machine, commit fe14fef took 2 h 34 min,
-  and commit 0f1380a took 6,792 s for `make test` alone, in a run stopped
-  in `make mutants-ci` (see Running). That run had used 117 minutes when
-  `make mutants-ci` started, so with its 124 rows and `make formal-ci` it
-  would have passed the 120-minute limit as well. The run fits that limit on
-  an eight-core machine only.
 - Toggle coverage is not measured. The line counters of `make test` make the
   top-level tests about 1.8 times as long, and toggle counters would add to
   that in CI, where the requirement's figure asks for lines and branches.
