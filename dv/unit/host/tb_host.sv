@@ -1755,6 +1755,9 @@ module tb_host;
 
   // Core reset in mid-traffic, then an access in the first clock after it
   task automatic test_reset_traffic();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+
     u_mem.aw_ready_pct = 50;
     u_mem.w_ready_pct  = 50;
     u_mem.b_delay_max  = 8;
@@ -1829,29 +1832,9 @@ module tb_host;
     if (cmd_valid) fail("command valid after reset");
 
     // A read in the first clock after a second reset
-    @(negedge clk);
-    rst_n = 1'b0;
-    clocks(3);
-    axil_araddr  = REG_ID;
-    axil_arvalid = 1'b1;
-    rst_n        = 1'b1;
-    #1;
-    while (!axil_arready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    axil_arvalid = 1'b0;
-    axil_rready  = 1'b1;
-    #1;
-    while (!axil_rvalid) begin
-      @(negedge clk);
-      #1;
-    end
-    check32("first read after reset", axil_rdata, ID_VALUE);
-    check32("first read after reset response", 32'(axil_rresp), 0);
-    @(negedge clk);
-    axil_rready = 1'b0;
+    read_at_release(REG_ID, data, resp);
+    check32("first read after reset", data, ID_VALUE);
+    check32("first read after reset response", 32'(resp), 0);
 
     // Traffic resumes after reset
     u_mem.aw_ready_pct = 80;
