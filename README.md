@@ -114,7 +114,8 @@ for the unit tests and 2,713 s for the top-level tests, and the mutant rows
 time it passed in 1,508 s (25 minutes): `make lint` 17 s, `make test`
 1,061 s, `make coverage` 9 s, `make elab` 24 s, `make formal-ci` 83 s and
 `make mutants-ci` 314 s. It was not timed on all eight cores alone. The
-later commits change only documents.
+later commits change only documents and the host testbench's reset test,
+which now reads through a task it shares with the identification test.
 
 ### Coverage in CI
 
