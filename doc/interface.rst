@@ -247,7 +247,9 @@ edge of i_clk. o_pb_ready is high only when CTRL.SOURCE = 1, the core is out
 of reset and, with CTRL.BACKPRESSURE = 1, no enabled stream is held by the
 ring (see the section on the sample ring). With CTRL.BACKPRESSURE = 0
 playback never waits for the ring and behaves like live input. Up to one
-beat per core clock is accepted.
+beat per core clock is accepted. A beat stays unchanged, with i_pb_valid
+high, from the clock in which it is offered until it is accepted, and the
+source may withdraw it only while i_rst_n is low.
 
 Stream datapath
 ---------------
@@ -278,7 +280,8 @@ S_CTRL.ENABLE is 1 and changes THRESHOLD. THRESHOLD, PRE and POST can change
 at any time. A new THRESHOLD applies to the instants taken after the write,
 and a new PRE or POST to the instants that reach the datapath after it, so
 only the blanking of instants within 15 + POST of the write depends on the
-clock of the write.
+clock of the write. A detection blanks with the POST in effect when the
+detection reaches the datapath, also when it was made before the write.
 
 BLANK_COUNT counts the blanked instants that the stream takes while it runs,
 that is the instants from its start index up to its stop, summed over all
@@ -367,7 +370,7 @@ of the decimator group that begins at input index ``n0 + s*d``. Writing
 ENABLE to 0 stops the stream at once. The partly written block is discarded
 and never becomes ready. While a stream is enabled, writes to its MIX_EN,
 DECIM, SHIFT and S_MIX_PHASE fields are ignored, and S_MIX_RATE takes effect
-at the next instant.
+at the next instant to reach the mixer.
 
 Sample ring
 ===========
@@ -483,8 +486,9 @@ The code memory holds 16,384 words of 64 bits. The host writes and reads it
 through the code memory window as 32-bit halves: the word w is at window byte
 offset 8w (bits 31:0) and 8w+4 (bits 63:32). A write of a low half is held in
 a buffer and a write of the high half writes the word made of the written high
-half and the held low half. Writes must use all four byte strobes, and other
-writes get SLVERR and are ignored. Code memory words that an active channel
+half and the held low half. The buffer is zero after reset, and a high-half
+write uses the last low half written, whatever its word. Writes must use all
+four byte strobes, and other writes get SLVERR and are ignored. Code memory words that an active channel
 reads must not be rewritten, and the codes seen by that channel are
 undefined if they are.
 
@@ -672,7 +676,7 @@ for an LFSR component, and a BOC ratio of 0 with BOC_EN set. START on an
 unconfigured or active channel, START with a code position outside the
 channel's code or a code rate above the code memory bound (see START), STOP
 on an inactive channel and NCO_WRITE on an inactive channel are refused.
-READBACK is never refused.
+READBACK of a channel below CHANNELS is never refused.
 
 Command details
 ---------------
@@ -1076,11 +1080,21 @@ is idle, and the held read starts in the first idle clock after that write,
 so a read waits for at most one write and a whole write for at most one
 read. A read issued after a write's response returns the written value.
 
+While the master holds BREADY and RREADY high, BVALID is asserted at most 20
+clocks after the edge that accepts the later half of a write, and RVALID at
+most 17 clocks after the edge that accepts a read. These bounds cover code
+memory window accesses, which wait up to five clocks for their slot of the
+code memory, and the wait for the one transaction that may be served first.
+Served alone, a register or acquisition window access is answered 3 clocks
+after acceptance (4 for a register read), a code memory read 6 to 11 clocks
+and a code memory high-half write 4 to 9 clocks after it.
+
 Register map
 ------------
 
 The registers are listed in the table below. Addresses are byte offsets.
-Read-write registers reset to zero unless stated.
+Read-write registers reset to zero unless stated. Bits that a register's
+fields do not list read as zero and ignore writes, except in the shadow words.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1173,7 +1187,7 @@ Read-write registers reset to zero unless stated.
    * - 0x00118 + 0x20 s
      - S_STATUS
      - RO
-     - [0] running
+     - [0] running, 1 from the stream's start index until ENABLE is written 0
    * - 0x00200 + 0x40 r
      - R_BASE_LO, _HI (+0x04)
      - RW
@@ -1394,6 +1408,8 @@ The rules below complete the register table.
 * INDEX_HI and the UTIL_*_HI registers return the value captured by the last
   read of the matching _LO register, zero after reset.
 * RB_STATUS.VALID is cleared when a READBACK enters the queue.
+* A write-one-to-clear (STATUS, IRQ_STATUS, OVERRUN, PPS_STATUS, ACQ_STATUS)
+  clears only bits in bytes whose write strobe is set.
 * An event in the same clock as a write-one-to-clear of its status bit leaves
   the bit set.
 * A CMD write that meets eight waiting entries gets SLVERR, even if the head
@@ -1413,8 +1429,8 @@ Records go to three rings: measurement (0, for measurement, marker and
 error records of tracking), symbol (1) and acquisition (2, for search,
 verification and acquisition error records). Each record is
 written as one 8-beat INCR burst of its eight 64-bit words, word 0 first. Up
-to eight bursts may be outstanding, all on ID 0, and the rings are served
-round robin. Records of one ring are written in the order they were
+to eight bursts, write-backs included, may be outstanding, all on ID 0, and
+the rings are served round robin. Records of one ring are written in the order they were
 produced.
 
 The producer index of a ring advances only after the write response of its

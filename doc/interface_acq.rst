@@ -539,7 +539,8 @@ acquisition ring, which stalls the search while it is full.
 
 Error records of the acquisition (type 0x06, error code 4 overrun and 5
 stream stopped) go to the acquisition ring with the job number in word 0 bits
-63:56, the failing block in word 1 and W in word 2.
+63:56, the failing block in word 1 and W in word 2. For code 5 the failing
+block is the oldest ring block that the job still needed.
 
 Errors, aborts and resets
 -------------------------
@@ -567,7 +568,9 @@ response of the job's last record, so ACQ_CYCLES can be checked at the ports.
    * - ABORT while BUSY
      - ABORTED. No later record. A record already accepted by the record
        writer is written whole, and a record still offered to it is
-       cancelled.
+       cancelled. An ABORT after the job's last record has been accepted,
+       while BUSY is still set, ends the job as ABORTED with every record
+       written.
    * - Sample-domain reset
      - No effect on the job. The samples lost to the reset are missing from
        the stream, as for a channel.

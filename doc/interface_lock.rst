@@ -265,7 +265,9 @@ leaves it. Each run returns to zero at a dump that breaks it.
 
 Loss of lock is armed once the high run reaches N. An armed channel declares
 a loss of lock at the dump that brings the low run or the frequency run to N
-or more. The channel's lock is lost before sync is found again, so that dump
+or more. The dump whose high run reaches N arms the channel, and it declares
+a loss of lock itself when its frequency run is then N or more. The
+channel's lock is lost before sync is found again, so that dump
 sets lol and lol_new and clears, with no further effect of the dump on them:
 
 * pll_lock, fll_lock and both lock counters, the three runs and the arming,

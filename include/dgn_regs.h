@@ -227,8 +227,8 @@
 #define DGN_RB(word)               (DGN_REG_RB0 + 4u * (word))
 #define DGN_CH_STATUS(channel)     (DGN_REG_CH_STATUS0 + 4u * (channel))
 
-/* Command opcodes */
-#define DGN_CMD_NOP                0
+/* Command opcodes, of which 0 and 6 to 15 are refused */
+#define DGN_CMD_INVALID            0
 #define DGN_CMD_CONFIGURE          1
 #define DGN_CMD_START              2
 #define DGN_CMD_STOP               3

@@ -7,8 +7,9 @@
 Every constant of dgn_reg_pkg, the SH_* shadow indices and a few sizes of
 dgn_pkg, and the members of the software-visible enums of dgn_pkg must have a
 DGN_ macro of equal value in include/dgn_regs.h. A constant NAME is compared
-with DGN_NAME_SHIFT when the header defines it, otherwise with DGN_NAME. The
-values are compared by the C compiler through static assertions, so any
+with DGN_NAME_SHIFT when the header defines it, otherwise with DGN_NAME, and
+HEADER_NAMES gives the header's spelling where it differs from the package's.
+The values are compared by the C compiler through static assertions, so any
 macro expression is evaluated as software sees it.
 """
 
@@ -25,6 +26,8 @@ HEADER = os.path.join(REPO, "include/dgn_regs.h")
 
 PKG_NAMES = re.compile(r"SH_\w+|SHADOW_WORDS|CMDQ_DEPTH|REC_BYTES")
 PKG_ENUMS = ("cmd_op_e", "rec_type_e", "err_code_e", "ring_e")
+# Package names that the header spells differently
+HEADER_NAMES = {"CMD_NOP": "CMD_INVALID"}
 
 
 def sv_value(text):
@@ -94,6 +97,7 @@ def main():
     missing = []
     checks = []
     for name, value in sorted(expected.items()):
+        name = HEADER_NAMES.get(name, name)
         macro = f"DGN_{name}_SHIFT" if f"DGN_{name}_SHIFT" in macros else f"DGN_{name}"
         if macro not in macros:
             missing.append(macro)

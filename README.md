@@ -260,6 +260,13 @@ constraints (`syn/constraint.sdc`), which declare the core and sample clocks
 asynchronous and so cut every crossing, without a maximum delay on the
 multi-bit synchronizer paths.
 
+The source of `dgn_pulse_sync` pulses for one clock, and only while
+`o_src_busy` is low. `o_src_busy` is high from the clock after a pulse until
+the destination's echo has come back, each such pulse gives one destination
+pulse of one clock, and a reset of either side delivers a pulse in flight at
+most once. No crossing of the block instantiates it, and its unit tests
+and proofs exercise it alone.
+
 ## Measured results
 
 The figures below were measured by the make target named in each row. The
