@@ -1456,10 +1456,11 @@ bits 3:2 survive a re-enable, and R_DROPS is cleared only by reset. IRQ_MARKER
 needs an OKAY response. An error response (SLVERR
 or DECERR) to a record or write-back halts that ring: R_STATUS[0] is set,
 IRQ_RING_ERROR is raised, PI stays at the last good record and responses of
-later bursts of that ring are ignored. A ring halted by an error to a record
-still writes the PI of its last good record to R_WB when write-back is
-enabled, and a ring halted by an error to a write-back makes no further
-write-back until it is enabled again.
+later bursts of that ring are ignored. No record burst of the ring is issued
+after the rising edge that takes the error response. A ring halted by an
+error to a record still writes the PI of its last good record to R_WB when
+write-back is enabled, and a ring halted by an error to a write-back makes no
+further write-back until it is enabled again.
 
 Clearing R_CTRL.ENABLE stops a ring from taking records, but the ring can
 still write to host memory for a while. A record taken before the disable is

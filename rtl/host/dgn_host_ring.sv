@@ -125,10 +125,13 @@ module dgn_host_ring
   // ---------------------------------------------------------------------------
   // A halt by a record error still lets the write-back owed for the records
   // answered before it go out, so the PI in memory reaches the last good
-  // record. Only a write-back error stops write-backs.
+  // record. Only a write-back error stops write-backs, and wb_busy_r already
+  // holds them in the clock of that error. The record request drops in the
+  // clock of the error, one clock ahead of halted_r, so no record is issued
+  // after its halting response.
   assign wb_req = wb_pending_r & ~wb_busy_r & i_cfg.enable & i_cfg.wb_enable & ~wb_failed_r
                 & ~i_start;
-  assign rec_req = hold_valid_r & ~halted_r & ~i_start;
+  assign rec_req = hold_valid_r & ~halted_r & ~error & ~i_start;
   assign o_req_valid = wb_req | rec_req;
   assign o_req_wb = wb_req;
   assign o_req_marker = ~wb_req & hold_marker_r;
@@ -286,6 +289,8 @@ module dgn_host_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_wb |-> !wb_busy_r);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_grant |-> o_req_valid);
+  a_no_record_after_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r || error |-> !grant_rec);
   a_outstanding_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     outstanding_r <= BURST_CNT_W'(MAX_BURSTS));

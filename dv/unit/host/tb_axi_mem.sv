@@ -30,6 +30,7 @@ module tb_axi_mem (
   // ---------------------------------------------------------------------------
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct  = 100;
+  int unsigned b_delay_min  = 0;
   int unsigned b_delay_max  = 0;
   int unsigned b_valid_pct  = 100;
   bit          aw_toggle    = 1'b0;  // ready on odd clocks instead of by percentage
@@ -130,7 +131,7 @@ module tb_axi_mem (
       entry.resp     = error_map.exists(aw.addr) ? error_map[aw.addr] : 2'b00;
       log_q.push_back(entry);
       b.index = log_q.size() - 1;
-      b.due   = cycle + longint'($urandom_range(b_delay_max, 0));
+      b.due   = cycle + longint'($urandom_range(b_delay_max, b_delay_min));
       b_q.push_back(b);
     end
   endfunction

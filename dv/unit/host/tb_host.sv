@@ -3000,6 +3000,7 @@ module tb_host;
   task automatic memory_prompt(int unsigned b_valid_pct);
     u_mem.aw_ready_pct = 100;
     u_mem.w_ready_pct  = 100;
+    u_mem.b_delay_min  = 0;
     u_mem.b_delay_max  = 0;
     u_mem.b_valid_pct  = b_valid_pct;
   endtask
@@ -3136,6 +3137,94 @@ module tb_host;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Halting response at every response latency
+  // ---------------------------------------------------------------------------
+  // Error records stream into ring 0 and the memory answers every burst after
+  // a fixed latency. It takes every AW at once, so the logged AW cycle is the
+  // edge at which AWVALID rose. Latencies 1 to 24 put the halting response at every
+  // phase of the eight-beat issue slot, three times over. An AW of the ring
+  // may rise at the edge that takes the response, never later, and every
+  // record not issued by then is dropped and counted. Mode 0 halts on a
+  // record without write-back, mode 1 on a record with write-back (the
+  // write-back of the last good PI may follow), mode 2 on the first
+  // write-back.
+  localparam int HALT_RECORDS = 16;
+  localparam int HALT_AT      = 3;
+
+  task automatic test_dma_halt_latency();
+    logic [39:0]     base;
+    logic [39:0]     bad;
+    longint unsigned halt_edge;
+    int              written;
+    int              late;
+    int              good;
+    base        = 40'h47_0000_0000;
+    src_gap_pct = 0;
+    model_on    = 1'b0;
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int latency = 1; latency <= 24; latency++) begin
+        reset_dut();
+        clocks(2);
+        memory_prompt(100);
+        u_mem.b_delay_min = latency;
+        u_mem.b_delay_max = latency;
+        u_mem.error_map.delete();
+        ring_setup(0, base, 6, 40'h47_1000_0000, mode != 0);
+        bad = (mode == 2) ? m_wb[0] : base + 40'(64 * HALT_AT);
+        u_mem.error_map[bad] = 2'b10;
+        produce(1, HALT_RECORDS);
+        drain();
+
+        // Edge that took the halting response
+        halt_edge = 0;
+        foreach (u_mem.log_q[i]) begin
+          if (halt_edge == 0 && u_mem.log_q[i].addr == bad && u_mem.log_q[i].resp != 2'b00) begin
+            halt_edge = u_mem.log_q[i].b_cycle + 1;
+          end
+        end
+        if (halt_edge <= 1) begin
+          fail($sformatf("mode %0d latency %0d: halting response never taken", mode, latency));
+          continue;
+        end
+
+        // Bursts of the ring against that edge
+        written = 0;
+        late    = 0;
+        foreach (u_mem.log_q[i]) begin
+          if (u_mem.log_q[i].beats == 8 && in_ring(0, u_mem.log_q[i].addr)) begin
+            written++;
+            if (u_mem.log_q[i].aw_cycle > halt_edge) begin
+              late++;
+              fail($sformatf("mode %0d latency %0d: record at %h issued at edge %0d, halt at %0d",
+                             mode, latency, u_mem.log_q[i].addr, u_mem.log_q[i].aw_cycle,
+                             halt_edge));
+            end
+          end else if (u_mem.log_q[i].beats == 1 && u_mem.log_q[i].addr == m_wb[0]) begin
+            if (mode == 2 && u_mem.log_q[i].aw_cycle > halt_edge) begin
+              fail($sformatf("mode %0d latency %0d: write-back issued at edge %0d, halt at %0d",
+                             mode, latency, u_mem.log_q[i].aw_cycle, halt_edge));
+            end
+            if (mode == 1 && u_mem.log_q[i].data[0][31:0] > HALT_AT) begin
+              fail($sformatf("mode 1 latency %0d: write-back past the halt", latency));
+            end
+          end
+        end
+
+        // Indices and counts
+        good = (mode == 2) ? count_record_ok(0, halt_edge - 1) : HALT_AT;
+        rd_check(ring_reg(0, R_PI), 32'(good), $sformatf("mode %0d latency %0d PI", mode, latency));
+        rd_check(ring_reg(0, R_STATUS), 32'h9, $sformatf("mode %0d latency %0d halted", mode,
+                                                           latency));
+        rd_check(ring_reg(0, R_DROPS), 32'(HALT_RECORDS - written + late),
+                 $sformatf("mode %0d latency %0d drops (%0d late)", mode, latency, late));
+      end
+    end
+    u_mem.error_map.delete();
+    memory_prompt(100);
+    model_on = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
   initial begin
@@ -3171,6 +3260,7 @@ module tb_host;
       "axil_stream":     test_axil_stream();
       "ring_wrap":       test_ring_wrap();
       "dma_halt_writeback": test_dma_halt_writeback();
+      "dma_halt_latency": test_dma_halt_latency();
       "reset_mid_burst": test_reset_mid_burst();
       "dma_drain":       test_dma_drain();
       "dma_drain_halt":  test_dma_drain_halt();

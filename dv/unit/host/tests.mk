@@ -17,6 +17,7 @@ $(foreach t,$(HOST_TESTS),$(eval $(call verilator_run,host_$(t),host,401,+TEST=$
 $(eval $(call verilator_run,host_overrun_clear,host,401,+TEST=overrun_clear))
 $(eval $(call verilator_run,host_ring_wrap,host,401,+TEST=ring_wrap))
 $(eval $(call verilator_run,host_dma_halt_writeback,host,401,+TEST=dma_halt_writeback))
+$(eval $(call verilator_run,host_dma_halt_latency,host,401,+TEST=dma_halt_latency))
 $(foreach t,dma_drain dma_drain_halt dma_drain_restart,$(eval $(call verilator_run,host_$(t),host,401,+TEST=$(t))))
 
 $(eval $(call verilator_build,host_small,tb_host,$(HOST_SOURCES),$(HOST_FLAGS) -GCHANNELS=8 -GSTREAMS=1))
