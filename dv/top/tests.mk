@@ -37,6 +37,7 @@ TOP_CXX_SRC  := $(TOP_ROOT)/dv/top/dgn_tests.cpp \
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_review.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_ident.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release.cpp
+TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release_fixes.cpp
 TOP_CXX_HDR  := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h)
 # Cross-unit and bus assertions and the command queue checker, bound into
 # every top-level build
@@ -273,3 +274,9 @@ accuracy-sweep-pooled: $(TOP_BUILD)/model/dgn_model_test
 TOP_TESTS_RELEASE := tick_stop_flight start_code_rate evq_search
 $(foreach t,$(TOP_TESTS_RELEASE),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
 TESTS += $(addprefix top_,$(TOP_TESTS_RELEASE))
+
+# Tests of the burst after a halting response, the half-cycle step and the
+# START of a channel blocked in the lock unit
+TOP_TESTS_FIXES := ring_halt_edge half_step start_held
+$(foreach t,$(TOP_TESTS_FIXES),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
+TESTS += $(addprefix top_,$(TOP_TESTS_FIXES))

@@ -1,0 +1,442 @@
+// =============================================================================
+// dgn_tests_release_fixes.cpp : halted ring, half-cycle step, blocked START
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "dgn_testlib.h"
+
+namespace dgn {
+namespace {
+
+void restart_ring0(Env& e) {
+  Bench& b = e.b();
+  b.wr(r_reg(0, kRCtrl), 0);
+  b.wr(r_reg(0, kRCi), 0);
+  b.wr(r_reg(0, kRCtrl), 3);
+  e.ci[0] = 0;
+}
+
+double wrap_cycles(double x) { return x - std::floor(x + 0.5); }
+
+// =============================================================================
+// Record burst after the error response that halts its ring
+// =============================================================================
+// Refused STOPs make an error record every few clocks, faster than the
+// bursts drain, so a record is always taken and waiting when the response
+// to record kBadRecord comes. Its latency is swept so that the error meets
+// every phase of the burst that follows.
+constexpr unsigned kBadRecord   = 3;
+constexpr int      kHaltRecords = 12;
+constexpr unsigned kLatencyMax  = 24;
+
+void t_ring_halt_edge(Env& e) {
+  Bench& b = e.b();
+  if (b.params.channels < kHaltRecords + 1) throw SkipTest{"the test needs 13 channels"};
+  bringup(e);
+  b.axil_ready_p = 1.0;
+  b.axi.awready_p = b.axi.wready_p = 1.0;
+  const uint64_t base = e.ring_base[0];
+  const uint64_t span = 64ull << e.ring_log2[0];
+  const uint64_t bad = base + 64ull * kBadRecord;
+
+  // Record bursts of ring 0 by the edge after which their AWVALID is first seen
+  std::vector<std::pair<uint64_t, uint64_t>> issued;
+  bool aw_before = false, aw_taken = false;
+  b.on_core_edge = [&] {
+    const bool aw = b.top->o_axi_awvalid;
+    const uint64_t addr = b.top->o_axi_awaddr;
+    if (aw && (!aw_before || aw_taken) && b.top->o_axi_awlen == 7 && addr >= base && addr < base + span) {
+      issued.push_back({b.cycle, addr});
+    }
+    aw_taken = aw && b.top->i_axi_awready;
+    aw_before = aw;
+  };
+  uint64_t error_edge = 0;
+  b.axi.on_bresp = [&](uint64_t addr, unsigned len, int resp) {
+    if (addr == bad && len == 7 && resp == kRespSlverr && error_edge == 0) error_edge = b.cycle + 1;
+  };
+
+  std::vector<std::string> problems;
+  unsigned late_cases = 0;
+  for (unsigned latency = 1; latency <= kLatencyMax; ++latency) {
+    restart_ring0(e);
+    b.wr(kRegIrqStatus, kIrqAll);
+    b.axi.b_lat_min = b.axi.b_lat_max = latency;
+    b.axi.error_at.clear();
+    b.axi.error_at[bad] = kRespSlverr;
+    issued.clear();
+    error_edge = 0;
+    const uint32_t drops_before = b.rd(r_reg(0, kRDrops));
+
+    unsigned records = 0;
+    for (int ch = 0; ch < kHaltRecords; ++ch) {
+      if (e.command(kCmdStop, ch) == kRespOkay) ++records;
+    }
+    b.run(200);
+    b.run_until([&] { return b.axi.outstanding == 0 && b.axi.b_q.empty(); }, 20000, "the AXI4 master to go idle");
+    b.run(50);
+
+    // Bursts up to the edge that took the error, and any after it
+    unsigned in_time = 0;
+    std::vector<std::pair<uint64_t, uint64_t>> late;
+    for (const auto& x : issued) {
+      if (error_edge != 0 && x.first > error_edge) {
+        late.push_back(x);
+      } else {
+        ++in_time;
+      }
+    }
+    const uint32_t drops = b.rd(r_reg(0, kRDrops)) - drops_before;
+    const uint32_t status = b.rd(r_reg(0, kRStatus));
+    const uint32_t pi = b.rd(r_reg(0, kRPi));
+    const uint64_t wb = b.axi.read64(e.ring_wb[0]);
+    const bool irq = (b.rd(kRegIrqStatus) >> kIrqRingError) & 1;
+    std::printf("latency %2u: SLVERR taken at edge %llu, %zu bursts (%u by then), R_DROPS +%u, R_STATUS %s, PI %u",
+                latency, (unsigned long long)error_edge, issued.size(), in_time, drops, hex(status).c_str(), pi);
+    for (const auto& x : late) {
+      std::printf(", record %llu issued at edge %llu", (unsigned long long)((x.second - base) / 64),
+                  (unsigned long long)x.first);
+    }
+    std::printf("\n");
+
+    const std::string name = "latency " + std::to_string(latency);
+    if (error_edge == 0) problems.push_back(name + ": record " + std::to_string(kBadRecord) + " never answered SLVERR");
+    if (!late.empty()) {
+      ++late_cases;
+      problems.push_back(name + ": " + std::to_string(late.size()) + " record bursts of the halted ring issued after " +
+                         "edge " + std::to_string(error_edge) + " that took the SLVERR, the first at edge " +
+                         std::to_string(late.front().first));
+    }
+    if (drops != records - in_time) {
+      problems.push_back(name + ": R_DROPS rose by " + std::to_string(drops) + ", " +
+                         std::to_string(records - in_time) + " records were not issued by the halt");
+    }
+    if (status != (1u | (kRespSlverr << 2))) problems.push_back(name + ": R_STATUS " + hex(status));
+    if (pi != kBadRecord) problems.push_back(name + ": R_PI " + std::to_string(pi));
+    if (wb != kBadRecord) problems.push_back(name + ": write-back word " + hex(wb));
+    if (!irq) problems.push_back(name + ": IRQ_RING_ERROR not set");
+
+    // The good records against the model, the rest taken out of it
+    e.drain(100);
+    unsigned left = 0;
+    for (auto& kv : b.model.errors) {
+      left += unsigned(kv.second.size());
+      kv.second.clear();
+    }
+    if (left != records - kBadRecord) {
+      problems.push_back(name + ": the model holds " + std::to_string(left) + " records past the halt, expected " +
+                         std::to_string(records - kBadRecord));
+    }
+  }
+
+  // The ring enabled again writes records
+  b.on_core_edge = nullptr;
+  b.axi.on_bresp = nullptr;
+  b.axi.error_at.clear();
+  b.axi.b_lat_min = 1;
+  b.axi.b_lat_max = 8;
+  restart_ring0(e);
+  e.command(kCmdStop, kHaltRecords);
+  e.finish();
+  for (const std::string& p : problems) std::printf("PROBLEM %s\n", p.c_str());
+  std::printf("%u of %u latencies issued a burst after the halting response\n", late_cases, kLatencyMax);
+  expect(e.error_seen == kLatencyMax * kBadRecord + 1,
+         std::to_string(e.error_seen) + " error records read, expected " +
+             std::to_string(kLatencyMax * kBadRecord + 1));
+  expect(problems.empty(), std::to_string(problems.size()) + " halted rings against the Record writer section");
+}
+
+// =============================================================================
+// Half-cycle step at 1.48 to 1.52 samples per chip
+// =============================================================================
+// A 12.276 Msps stream decimated by 8. Stream sample s sums the instants
+// from n0 + 8 s, so its carrier and code phase are those of instant
+// n0 + 8 s + 3.5.
+constexpr double   kInputRate   = 12.276e6;
+constexpr unsigned kDecim       = 3;
+constexpr unsigned kInstPerBlk  = 1024u << kDecim;
+constexpr double   kStepDegrees = 10.0;   // carrier against the signal after the step
+constexpr uint32_t kStepRate    = 1u << 18;
+
+struct StepChan {
+  Sat      sat;
+  unsigned nc;
+  bool     seen_step = false, ended = false;
+  uint32_t rate_before = 0;
+  double   held = 0.0;            // phase against the signal before the step
+  double   after = 0.0;           // and at the first block boundary after it
+  int64_t  step_block = -1, end_block = -1;
+};
+
+double stream_instant(uint64_t n0, uint64_t sample) { return double(n0 + (sample << kDecim)) + 3.5; }
+
+void t_half_step(Env& e) {
+  Bench& b = e.b();
+  bringup(e);
+  SignalSource src(b.params, 3113, 2.0);
+  src.set_sample_rate(kInputRate);
+  b.source = &src;
+  const double fs = kInputRate / 8;
+
+  std::vector<StepChan> chans;
+  const unsigned ncs[3] = {1514, 1534, 1555};
+  const double dopplers[3] = {1300.0, -900.0, 2100.0};
+  for (int k = 0; k < 3; ++k) {
+    StepChan c;
+    c.nc = ncs[k];
+    Sat& s = c.sat;
+    s.sig.stream = 0;
+    s.sig.primary[0] = gps_ca_code(3 + 5 * k);
+    s.sig.cn0_dbhz = 45.0;
+    s.sig.chips_per_sample = 1023.0 / (8.0 * c.nc);
+    s.sig.code_phase = 97.0 + 211.0 * k;
+    s.sig.doppler = dopplers[k] / kInputRate;
+    s.sig.carr_phase = 0.2 + 0.25 * k;
+    ChanSetup& st = s.setup;
+    st.ch = k;
+    st.L = 1023;
+    st.lfsr[0] = st.lfsr[1] = gps_ca_program(3 + 5 * k);
+    st.sec_len[0] = st.sec_len[1] = 1;
+    st.sec_base[0] = st.sec_base[1] = 16000;
+    st.carr_rate = hz_to_rate(dopplers[k], fs);
+    st.code_rate = uint32_t(std::lround(1023.0 / c.nc * 4294967296.0));
+    // Pilot, NO_SYNC, LOCK_USE = 0, no FLL, one update in stage 0 and four in stage 1
+    st.loop_lock = gps_loop(c.nc, true, 1, 4, 0, 0);
+    st.loop_lock[1] = 0;
+    st.loop_lock[3] = (st.loop_lock[3] & ~16u) | 4u;
+    src.add(s.sig);
+    chans.push_back(c);
+  }
+  e.stream_enable(0, false, kDecim, 2);
+  e.feed(3 * kInstPerBlk);
+  e.quiesce();
+
+  // Started at the true rates with the carrier half a cycle off. The step
+  // comes at the eighth dump, and the tick about nine dumps after it.
+  const uint64_t n0 = b.model.stream_start(0);
+  const uint64_t w = b.model.stream_wblock(0);
+  const uint64_t tick = n0 + (w + 32) * kInstPerBlk + 8;
+  e.ticks(tick, 524288);
+  for (size_t k = 0; k < chans.size(); ++k) {
+    ChanSetup& st = chans[k].sat.setup;
+    const double n = stream_instant(n0, w * 1024);
+    const double pos = src.code_chips(int(k), n);
+    const double in_period = std::fmod(pos, 1023.0);
+    st.chip = unsigned(std::floor(in_period));
+    st.code_frac = uint32_t(uint64_t(std::floor((in_period - st.chip) * 4294967296.0)));
+    const double ph = src.carrier_cycles(int(k), n) + 0.5;
+    st.carr_phase = uint32_t(uint64_t(std::floor((ph - std::floor(ph)) * 4294967296.0)));
+    start_sat(e, chans[k].sat);
+  }
+
+  // One readback a block: the step shows in the carrier rate, H above the
+  // loop's own rate, and the phase is read at the boundary where it ends
+  auto phase_error = [&](int k, const std::array<uint32_t, 16>& rb) {
+    const uint64_t block = rb[8] | (uint64_t(rb[9]) << 32);
+    const double nco = double(rb[1]) + double(rb[0]) / 4294967296.0;
+    return wrap_cycles(src.carrier_cycles(k, stream_instant(n0, block * 1024)) - nco);
+  };
+  for (unsigned blk = 0; blk < 60; ++blk) {
+    e.feed(n0 + (w + blk + 1) * kInstPerBlk - b.pb_taken);
+    if (blk < 6) continue;
+    b.run(1500);
+    bool all_ended = true;
+    for (size_t k = 0; k < chans.size(); ++k) {
+      StepChan& c = chans[k];
+      if (c.ended) continue;
+      const auto rb = e.readback(int(k));
+      const int64_t block = int64_t(rb[8] | (uint64_t(rb[9]) << 32));
+      const int32_t off = int32_t(rb[2] - c.sat.setup.carr_rate);
+      const double err = phase_error(int(k), rb);
+      if (!c.seen_step) {
+        if (std::abs(off) > int32_t(kStepRate)) {
+          c.seen_step = true;
+          c.step_block = block;
+        } else {
+          c.held = err;
+          c.rate_before = rb[2];
+        }
+      } else if (std::abs(int32_t(rb[2] - c.rate_before)) < int32_t(kStepRate)) {
+        c.ended = true;
+        c.end_block = block;
+        c.after = err;
+      }
+      all_ended = all_ended && c.ended;
+    }
+    if (all_ended) break;
+  }
+
+  expect(b.pb_taken < tick, "the steps ended after the tick");
+  e.feed(tick + 2 * kInstPerBlk - b.pb_taken);
+  e.quiesce();
+  for (size_t k = 0; k < chans.size(); ++k) e.check_readback(int(k));
+  e.finish();
+
+  std::vector<std::string> problems;
+  for (size_t k = 0; k < chans.size(); ++k) {
+    const StepChan& c = chans[k];
+    const std::string name = "NC " + std::to_string(c.nc);
+    std::printf("%s: %+.1f degrees before the step, step from block %lld to %lld, %+.1f degrees after it", name.c_str(),
+                360.0 * c.held, (long long)c.step_block, (long long)c.end_block, 360.0 * c.after);
+    if (!c.ended) {
+      std::printf("\n");
+      problems.push_back(name + ": no half-cycle step seen in the carrier rate");
+      continue;
+    }
+    const Record r = last_meas(e, int(k));
+    const bool lock = (r.w[0] >> 24) & 1;
+    const double pli = double(int16_t(uint16_t(r.w[5] >> 48))) / 16384.0;
+    const double at_tick =
+        wrap_cycles(src.carrier_cycles(int(k), stream_instant(n0, r.w[7] & kSidxMask)) -
+                    (double(uint32_t(r.w[2] >> 32)) + double(uint32_t(r.w[2])) / 4294967296.0));
+    std::printf(", %+.1f degrees at the tick, pll_lock %d, PLI %.3f\n", 360.0 * at_tick, lock, pli);
+    if (std::fabs(c.held) < 0.45) problems.push_back(name + ": the carrier was not held half a cycle off in stage 1");
+    if (std::fabs(360.0 * c.after) > kStepDegrees) {
+      problems.push_back(name + ": carrier " + std::to_string(360.0 * c.after) + " degrees from the signal after the "
+                         "half-cycle step");
+    }
+    if (!lock) problems.push_back(name + ": pll_lock clear at the tick after the step");
+  }
+  for (const std::string& p : problems) std::printf("PROBLEM %s\n", p.c_str());
+  expect(problems.empty(), std::to_string(problems.size()) + " channels against the Half-cycle step section");
+}
+
+// =============================================================================
+// START of a channel blocked in the lock unit
+// =============================================================================
+// Eight pilot/data pairs of 512 chips at half a chip per sample on noise,
+// with a 1,000-chip secondary code to search, so one dump a block and a sign
+// window that fills every 32 blocks. Channels 0 to 5 start one block ahead
+// of X and Y, so their six searches of about 1,040 clocks run ahead of the
+// held dumps of X and Y.
+constexpr int      kHeldPilots  = 8;
+constexpr int      kChanX       = 6;
+constexpr int      kChanY       = 7;
+// Each command waits at most one block's processing (Commands), 256 clocks
+// on a lane. Neither channel is in flight, and the bound allows twice that
+// for each of the two commands.
+constexpr uint64_t kCommandBound = 1024;
+
+ChanSetup held_pilot(int ch, uint32_t start_block) {
+  ChanSetup c;
+  c.ch = ch;
+  c.pair = true;
+  c.L = 512;
+  c.lfsr[0] = gps_ca_program(20 + ch);
+  c.lfsr[1] = gps_ca_program(10 + ch);
+  c.sec_base[0] = 5000;
+  c.sec_len[0] = 1000;
+  c.sec_base[1] = 16000;
+  c.sec_len[1] = 1;
+  c.code_rate = 0x80000000u;
+  c.at_block = true;
+  c.start_block = start_block;
+  c.loop_lock = gps_loop(1024, false, 1, 1, 2, 0);
+  c.loop_lock[0] = c.loop_lock[1] = c.loop_lock[2] = 0;
+  c.loop_lock[3] |= 4u;
+  return c;
+}
+
+void t_start_held(Env& e) {
+  Bench& b = e.b();
+  if (b.params.channels < kHeldPilots) throw SkipTest{"the test needs eight channels"};
+  bringup(e);
+  SignalSource src(b.params, 2029, 2.0);
+  src.set_sample_rate(kFs);
+  b.source = &src;
+  e.load_bits(5000, random_code(1000, 613));
+  e.stream_enable(0);
+  e.feed(2048);
+  e.quiesce();
+  const uint64_t n0 = b.model.stream_start(0), w = b.model.stream_wblock(0);
+
+  // Windows of channels 0 to 5 fill in block w + 33, those of X and Y in w + 34
+  e.ticks(n0 + (w + 40) * 1024 + 8, 524288);
+  std::vector<ChanSetup> chans;
+  for (int ch = 0; ch < kHeldPilots; ++ch) {
+    chans.push_back(held_pilot(ch, uint32_t(w + (ch < kChanX ? 1 : 2))));
+    e.configure(chans.back());
+    e.start(chans.back());
+  }
+  const uint64_t searches_before = b.model.lock_model()->searches;
+  e.feed(n0 + (w + 35) * 1024 - b.pb_taken);
+  b.run(600);
+
+  // STOP of X, then START of X and READBACK of Y back to back
+  e.stop(kChanX);
+  ChanSetup restart = chans[kChanX];
+  restart.at_block = false;
+  e.start(restart);
+  b.wr(kRegIrqStatus, 1u << kIrqReadback);
+  expect(e.command(kCmdReadback, kChanY) == kRespOkay, "READBACK write answered an error");
+  const uint64_t written = b.cycle;
+  uint64_t valid_at = 0, empty_at = 0;
+  while (valid_at == 0 || empty_at == 0) {
+    const uint32_t rb = b.rd(kRegRbStatus);
+    const uint32_t q = b.rd(kRegCmdqStatus);
+    if (valid_at == 0 && (rb & 1) && ((rb >> 8) & 0x7f) == uint32_t(kChanY)) valid_at = b.cycle;
+    if (empty_at == 0 && ((q >> 8) & 1)) empty_at = b.cycle;
+    if (b.cycle > written + 40000) fail("READBACK of channel Y never completed");
+  }
+  std::array<uint32_t, 16> rb_y{};
+  for (int k = 0; k < 16; ++k) rb_y[k] = b.rd(kRegRb0 + 4 * k);
+  const auto exp_y = b.model.readback(kChanY);
+
+  // Y's held dump is still held while its next block waits for the loop
+  // result, so the block after it shows when the search let it go
+  e.feed(1024);
+  const int64_t y_next = int64_t(rb_y[8] | (uint64_t(rb_y[9]) << 32));
+  uint64_t released = 0;
+  while (released == 0) {
+    const auto rb = e.readback(kChanY);
+    if (int64_t(rb[8] | (uint64_t(rb[9]) << 32)) > y_next) released = b.cycle;
+    if (b.cycle > written + 40000) fail("channel Y's held dump never left the lock unit");
+    b.run(100);
+  }
+  std::printf("READBACK of Y valid %llu clocks and the command queue empty %llu clocks after its CMD write, Y's "
+              "next block dispatched within %llu clocks of it\n", (unsigned long long)(valid_at - written),
+              (unsigned long long)(empty_at - written), (unsigned long long)(released - written));
+
+  // Later records of X and Y, with tick 0 after the restart
+  e.feed(n0 + (w + 44) * 1024 - b.pb_taken);
+  e.quiesce();
+  for (int ch = 0; ch < kHeldPilots; ++ch) e.check_readback(ch);
+  for (int ch = 0; ch < kHeldPilots; ++ch) e.stop(ch);
+  e.finish();
+  const uint64_t searches = b.model.lock_model()->searches - searches_before;
+  bool x_written = false, y_written = false;
+  for (const Record& r : ring_records(e, 0)) {
+    if (r.type() != kRecMeas) continue;
+    if (r.channel() == kChanX) x_written = true;
+    if (r.channel() == kChanY) y_written = true;
+  }
+  std::printf("%llu windows searched\n", (unsigned long long)searches);
+  expect(searches >= kHeldPilots, "fewer than eight windows searched, so the stimulus failed");
+  expect(released - written > 2000, "Y's dump left the lock unit within 2,000 clocks of the commands, so the "
+                                    "stimulus did not hold X and Y behind the searches");
+  expect(rb_y == exp_y, "readback words of Y differ from the model");
+  expect(x_written && y_written, "no measurement record of X or Y after the restart");
+  expect(valid_at - written <= kCommandBound,
+         "RB_STATUS of Y valid " + std::to_string(valid_at - written) + " clocks after its CMD write, behind the " +
+             "START of blocked channel X, bound " + std::to_string(kCommandBound));
+  expect(empty_at - written <= kCommandBound,
+         "CMDQ_STATUS empty " + std::to_string(empty_at - written) + " clocks after the CMD write, bound " +
+             std::to_string(kCommandBound));
+}
+
+struct Register {
+  Register() {
+    extra_tests()["ring_halt_edge"] = {t_ring_halt_edge, 1500000};
+    extra_tests()["half_step"] = {t_half_step, 3000000};
+    extra_tests()["start_held"] = {t_start_held, 1000000};
+  }
+} register_release_fix_tests;
+
+}  // namespace
+}  // namespace dgn
