@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -28,12 +29,18 @@ double wrap_cycles(double x) { return x - std::floor(x + 0.5); }
 // Record burst after the error response that halts its ring
 // =============================================================================
 // Refused STOPs make an error record every few clocks, faster than the
-// bursts drain, so a record is always taken and waiting when the response
-// to record kBadRecord comes. Its latency is swept so that the error meets
-// every phase of the burst that follows.
+// bursts drain, so a record is always taken and waiting when the halting
+// response comes. The response goes to record kBadRecord or to the first
+// write-back, at a latency swept so that it meets every phase of the burst
+// that follows.
 constexpr unsigned kBadRecord   = 3;
 constexpr int      kHaltRecords = 12;
 constexpr unsigned kLatencyMax  = 24;
+
+struct AwStart {
+  uint64_t edge, addr;
+  unsigned len;
+};
 
 void t_ring_halt_edge(Env& e) {
   Bench& b = e.b();
@@ -43,95 +50,120 @@ void t_ring_halt_edge(Env& e) {
   b.axi.awready_p = b.axi.wready_p = 1.0;
   const uint64_t base = e.ring_base[0];
   const uint64_t span = 64ull << e.ring_log2[0];
-  const uint64_t bad = base + 64ull * kBadRecord;
+  const uint64_t wb_addr = e.ring_wb[0];
+  auto ours = [&](uint64_t addr, unsigned len) {
+    return (len == 7 && addr >= base && addr < base + span) || (len == 0 && addr == wb_addr);
+  };
 
-  // Record bursts of ring 0 by the edge after which their AWVALID is first seen
-  std::vector<std::pair<uint64_t, uint64_t>> issued;
+  // Bursts of ring 0 by the edge after which their AWVALID is first seen
+  std::vector<AwStart> issued;
   bool aw_before = false, aw_taken = false;
   b.on_core_edge = [&] {
     const bool aw = b.top->o_axi_awvalid;
     const uint64_t addr = b.top->o_axi_awaddr;
-    if (aw && (!aw_before || aw_taken) && b.top->o_axi_awlen == 7 && addr >= base && addr < base + span) {
-      issued.push_back({b.cycle, addr});
-    }
+    const unsigned len = b.top->o_axi_awlen;
+    if (aw && (!aw_before || aw_taken) && ours(addr, len)) issued.push_back({b.cycle, addr, len});
     aw_taken = aw && b.top->i_axi_awready;
     aw_before = aw;
   };
-  uint64_t error_edge = 0;
+  uint64_t bad = 0, error_edge = 0;
+  unsigned good_before = 0;
   b.axi.on_bresp = [&](uint64_t addr, unsigned len, int resp) {
-    if (addr == bad && len == 7 && resp == kRespSlverr && error_edge == 0) error_edge = b.cycle + 1;
+    if (error_edge != 0 || !ours(addr, len)) return;
+    if (addr == bad && resp == kRespSlverr) {
+      error_edge = b.cycle + 1;
+    } else if (len == 7 && resp == kRespOkay) {
+      ++good_before;
+    }
   };
 
   std::vector<std::string> problems;
-  unsigned late_cases = 0;
-  for (unsigned latency = 1; latency <= kLatencyMax; ++latency) {
-    restart_ring0(e);
-    b.wr(kRegIrqStatus, kIrqAll);
-    b.axi.b_lat_min = b.axi.b_lat_max = latency;
-    b.axi.error_at.clear();
-    b.axi.error_at[bad] = kRespSlverr;
-    issued.clear();
-    error_edge = 0;
-    const uint32_t drops_before = b.rd(r_reg(0, kRDrops));
+  unsigned late_cases = 0, good_total = 0;
+  for (int target = 0; target < 2; ++target) {
+    const bool to_record = target == 0;
+    bad = to_record ? base + 64ull * kBadRecord : wb_addr;
+    for (unsigned latency = 1; latency <= kLatencyMax; ++latency) {
+      restart_ring0(e);
+      b.wr(kRegIrqStatus, kIrqAll);
+      b.axi.b_lat_min = b.axi.b_lat_max = latency;
+      b.axi.error_at.clear();
+      b.axi.error_at[bad] = kRespSlverr;
+      b.axi.mem.erase(wb_addr);
+      issued.clear();
+      error_edge = 0;
+      good_before = 0;
+      const uint32_t drops_before = b.rd(r_reg(0, kRDrops));
 
-    unsigned records = 0;
-    for (int ch = 0; ch < kHaltRecords; ++ch) {
-      if (e.command(kCmdStop, ch) == kRespOkay) ++records;
-    }
-    b.run(200);
-    b.run_until([&] { return b.axi.outstanding == 0 && b.axi.b_q.empty(); }, 20000, "the AXI4 master to go idle");
-    b.run(50);
-
-    // Bursts up to the edge that took the error, and any after it
-    unsigned in_time = 0;
-    std::vector<std::pair<uint64_t, uint64_t>> late;
-    for (const auto& x : issued) {
-      if (error_edge != 0 && x.first > error_edge) {
-        late.push_back(x);
-      } else {
-        ++in_time;
+      unsigned records = 0;
+      for (int ch = 0; ch < kHaltRecords; ++ch) {
+        if (e.command(kCmdStop, ch) == kRespOkay) ++records;
       }
-    }
-    const uint32_t drops = b.rd(r_reg(0, kRDrops)) - drops_before;
-    const uint32_t status = b.rd(r_reg(0, kRStatus));
-    const uint32_t pi = b.rd(r_reg(0, kRPi));
-    const uint64_t wb = b.axi.read64(e.ring_wb[0]);
-    const bool irq = (b.rd(kRegIrqStatus) >> kIrqRingError) & 1;
-    std::printf("latency %2u: SLVERR taken at edge %llu, %zu bursts (%u by then), R_DROPS +%u, R_STATUS %s, PI %u",
-                latency, (unsigned long long)error_edge, issued.size(), in_time, drops, hex(status).c_str(), pi);
-    for (const auto& x : late) {
-      std::printf(", record %llu issued at edge %llu", (unsigned long long)((x.second - base) / 64),
-                  (unsigned long long)x.first);
-    }
-    std::printf("\n");
+      b.run(200);
+      b.run_until([&] { return b.axi.outstanding == 0 && b.axi.b_q.empty(); }, 20000, "the AXI4 master to go idle");
+      b.run(50);
 
-    const std::string name = "latency " + std::to_string(latency);
-    if (error_edge == 0) problems.push_back(name + ": record " + std::to_string(kBadRecord) + " never answered SLVERR");
-    if (!late.empty()) {
-      ++late_cases;
-      problems.push_back(name + ": " + std::to_string(late.size()) + " record bursts of the halted ring issued after " +
-                         "edge " + std::to_string(error_edge) + " that took the SLVERR, the first at edge " +
-                         std::to_string(late.front().first));
-    }
-    if (drops != records - in_time) {
-      problems.push_back(name + ": R_DROPS rose by " + std::to_string(drops) + ", " +
-                         std::to_string(records - in_time) + " records were not issued by the halt");
-    }
-    if (status != (1u | (kRespSlverr << 2))) problems.push_back(name + ": R_STATUS " + hex(status));
-    if (pi != kBadRecord) problems.push_back(name + ": R_PI " + std::to_string(pi));
-    if (wb != kBadRecord) problems.push_back(name + ": write-back word " + hex(wb));
-    if (!irq) problems.push_back(name + ": IRQ_RING_ERROR not set");
+      // Bursts up to the edge that took the error, and any after it. The
+      // write-back of the last good record may follow a record's error.
+      unsigned in_time = 0;
+      std::vector<AwStart> late;
+      for (const AwStart& x : issued) {
+        if (error_edge == 0 || x.edge <= error_edge) {
+          if (x.len == 7) ++in_time;
+        } else if (x.len == 7 || !to_record) {
+          late.push_back(x);
+        }
+      }
+      const uint32_t drops = b.rd(r_reg(0, kRDrops)) - drops_before;
+      const uint32_t status = b.rd(r_reg(0, kRStatus));
+      const uint32_t pi = b.rd(r_reg(0, kRPi));
+      const bool irq = (b.rd(kRegIrqStatus) >> kIrqRingError) & 1;
+      const std::string name = std::string(to_record ? "record " : "write-back ") + "error, latency " +
+                               std::to_string(latency);
+      std::printf("%-28s SLVERR taken at edge %llu, %u records issued by then, R_DROPS +%u, R_STATUS %s, PI %u",
+                  name.c_str(), (unsigned long long)error_edge, in_time, drops, hex(status).c_str(), pi);
+      for (const AwStart& x : late) {
+        if (x.len == 7) {
+          std::printf(", record %llu issued at edge %llu", (unsigned long long)((x.addr - base) / 64),
+                      (unsigned long long)x.edge);
+        } else {
+          std::printf(", write-back issued at edge %llu", (unsigned long long)x.edge);
+        }
+      }
+      std::printf("\n");
 
-    // The good records against the model, the rest taken out of it
-    e.drain(100);
-    unsigned left = 0;
-    for (auto& kv : b.model.errors) {
-      left += unsigned(kv.second.size());
-      kv.second.clear();
-    }
-    if (left != records - kBadRecord) {
-      problems.push_back(name + ": the model holds " + std::to_string(left) + " records past the halt, expected " +
-                         std::to_string(records - kBadRecord));
+      if (error_edge == 0) problems.push_back(name + ": no SLVERR taken");
+      if (!late.empty()) {
+        ++late_cases;
+        problems.push_back(name + ": " + std::to_string(late.size()) + " bursts of the halted ring issued after edge " +
+                           std::to_string(error_edge) + " that took the SLVERR, the first at edge " +
+                           std::to_string(late.front().edge));
+      }
+      if (drops != records - in_time) {
+        problems.push_back(name + ": R_DROPS rose by " + std::to_string(drops) + ", " +
+                           std::to_string(records - in_time) + " records were not issued by the halt");
+      }
+      if (status != (1u | (kRespSlverr << 2))) problems.push_back(name + ": R_STATUS " + hex(status));
+      if (pi != good_before) {
+        problems.push_back(name + ": R_PI " + std::to_string(pi) + ", " + std::to_string(good_before) +
+                           " records answered OKAY before the error");
+      }
+      if (to_record && b.axi.read64(wb_addr) != good_before) {
+        problems.push_back(name + ": write-back word " + hex(b.axi.read64(wb_addr)));
+      }
+      if (!irq) problems.push_back(name + ": IRQ_RING_ERROR not set");
+
+      // The good records against the model, the rest taken out of it
+      e.drain(100);
+      good_total += pi;
+      unsigned left = 0;
+      for (auto& kv : b.model.errors) {
+        left += unsigned(kv.second.size());
+        kv.second.clear();
+      }
+      if (left != records - pi) {
+        problems.push_back(name + ": the model holds " + std::to_string(left) + " records past PI, expected " +
+                           std::to_string(records - pi));
+      }
     }
   }
 
@@ -145,10 +177,9 @@ void t_ring_halt_edge(Env& e) {
   e.command(kCmdStop, kHaltRecords);
   e.finish();
   for (const std::string& p : problems) std::printf("PROBLEM %s\n", p.c_str());
-  std::printf("%u of %u latencies issued a burst after the halting response\n", late_cases, kLatencyMax);
-  expect(e.error_seen == kLatencyMax * kBadRecord + 1,
-         std::to_string(e.error_seen) + " error records read, expected " +
-             std::to_string(kLatencyMax * kBadRecord + 1));
+  std::printf("%u of %u cases issued a burst after the halting response\n", late_cases, 2 * kLatencyMax);
+  expect(e.error_seen == good_total + 1,
+         std::to_string(e.error_seen) + " error records read, expected " + std::to_string(good_total + 1));
   expect(problems.empty(), std::to_string(problems.size()) + " halted rings against the Record writer section");
 }
 
@@ -308,16 +339,17 @@ void t_half_step(Env& e) {
 }
 
 // =============================================================================
-// START of a channel blocked in the lock unit
+// START and CONFIGURE of a channel blocked in the lock unit
 // =============================================================================
 // Eight pilot/data pairs of 512 chips at half a chip per sample on noise,
 // with a 1,000-chip secondary code to search, so one dump a block and a sign
-// window that fills every 32 blocks. Channels 0 to 5 start one block ahead
-// of X and Y, so their six searches of about 1,040 clocks run ahead of the
-// held dumps of X and Y.
-constexpr int      kHeldPilots  = 8;
-constexpr int      kChanX       = 6;
-constexpr int      kChanY       = 7;
+// window that fills every 32 blocks. Channels 0 to 4 start a block ahead of
+// X and Y and two ahead of Z, so five searches of about 1,040 clocks run
+// ahead of the held dumps of X and Y, and Z's search comes last.
+constexpr int kHeldPilots = 8;
+constexpr int kChanX      = 5;
+constexpr int kChanY      = 6;
+constexpr int kChanZ      = 7;
 // Each command waits at most one block's processing (Commands), 256 clocks
 // on a lane. Neither channel is in flight, and the bound allows twice that
 // for each of the two commands.
@@ -343,6 +375,34 @@ ChanSetup held_pilot(int ch, uint32_t start_block) {
   return c;
 }
 
+struct HeldCase {
+  std::string what;
+  uint64_t    written = 0;        // edge of the READBACK's CMD write response
+  uint64_t    valid = 0, empty = 0;
+};
+
+// The blocked channel's commands, then READBACK of another channel at once,
+// with RB_STATUS and CMDQ_STATUS polled from the READBACK's write response
+HeldCase blocked_commands(Env& e, const std::string& what, const std::function<void()>& commands, int reader) {
+  Bench& b = e.b();
+  HeldCase c;
+  c.what = what;
+  commands();
+  b.wr(kRegIrqStatus, 1u << kIrqReadback);
+  expect(e.command(kCmdReadback, reader) == kRespOkay, "READBACK write answered an error");
+  c.written = b.cycle;
+  while (c.valid == 0 || c.empty == 0) {
+    const uint32_t rb = b.rd(kRegRbStatus);
+    const uint32_t q = b.rd(kRegCmdqStatus);
+    if (c.valid == 0 && (rb & 1) && ((rb >> 8) & 0x7f) == uint32_t(reader)) c.valid = b.cycle;
+    if (c.empty == 0 && ((q >> 8) & 1)) c.empty = b.cycle;
+    if (b.cycle > c.written + 40000) fail(what + ": READBACK never completed");
+  }
+  std::printf("%s: RB_STATUS valid %llu clocks and CMDQ_STATUS empty %llu clocks after the READBACK's CMD write\n",
+              what.c_str(), (unsigned long long)(c.valid - c.written), (unsigned long long)(c.empty - c.written));
+  return c;
+}
+
 void t_start_held(Env& e) {
   Bench& b = e.b();
   if (b.params.channels < kHeldPilots) throw SkipTest{"the test needs eight channels"};
@@ -356,78 +416,90 @@ void t_start_held(Env& e) {
   e.quiesce();
   const uint64_t n0 = b.model.stream_start(0), w = b.model.stream_wblock(0);
 
-  // Windows of channels 0 to 5 fill in block w + 33, those of X and Y in w + 34
-  e.ticks(n0 + (w + 40) * 1024 + 8, 524288);
+  // Windows of channels 0 to 4 fill in block w + 33, those of X and Y in
+  // w + 34 and Z's in w + 35. Tick 0 follows the restarts.
+  e.ticks(n0 + (w + 44) * 1024 + 8, 524288);
   std::vector<ChanSetup> chans;
   for (int ch = 0; ch < kHeldPilots; ++ch) {
-    chans.push_back(held_pilot(ch, uint32_t(w + (ch < kChanX ? 1 : 2))));
+    const uint32_t start = uint32_t(w + (ch < kChanX ? 1 : (ch == kChanZ ? 3 : 2)));
+    chans.push_back(held_pilot(ch, start));
     e.configure(chans.back());
     e.start(chans.back());
   }
   const uint64_t searches_before = b.model.lock_model()->searches;
-  e.feed(n0 + (w + 35) * 1024 - b.pb_taken);
+
+  // Y's block after its held dump is complete, so its next block moves on
+  // once the held dump has left
+  e.feed(n0 + (w + 37) * 1024 - b.pb_taken);
   b.run(600);
+  const auto before = e.readback(kChanY);
+  const int64_t y_next = int64_t(before[8] | (uint64_t(before[9]) << 32));
 
-  // STOP of X, then START of X and READBACK of Y back to back
-  e.stop(kChanX);
-  ChanSetup restart = chans[kChanX];
-  restart.at_block = false;
-  e.start(restart);
-  b.wr(kRegIrqStatus, 1u << kIrqReadback);
-  expect(e.command(kCmdReadback, kChanY) == kRespOkay, "READBACK write answered an error");
-  const uint64_t written = b.cycle;
-  uint64_t valid_at = 0, empty_at = 0;
-  while (valid_at == 0 || empty_at == 0) {
-    const uint32_t rb = b.rd(kRegRbStatus);
-    const uint32_t q = b.rd(kRegCmdqStatus);
-    if (valid_at == 0 && (rb & 1) && ((rb >> 8) & 0x7f) == uint32_t(kChanY)) valid_at = b.cycle;
-    if (empty_at == 0 && ((q >> 8) & 1)) empty_at = b.cycle;
-    if (b.cycle > written + 40000) fail("READBACK of channel Y never completed");
-  }
-  std::array<uint32_t, 16> rb_y{};
-  for (int k = 0; k < 16; ++k) rb_y[k] = b.rd(kRegRb0 + 4 * k);
-  const auto exp_y = b.model.readback(kChanY);
+  // STOP of X, then START of X and READBACK of Y back to back, and the same
+  // with CONFIGURE of Z
+  ChanSetup restart_x = chans[kChanX];
+  restart_x.at_block = false;
+  std::vector<HeldCase> cases;
+  cases.push_back(blocked_commands(
+      e, "START of held channel X",
+      [&] {
+        e.stop(kChanX);
+        e.start(restart_x);
+      },
+      kChanY));
+  cases.push_back(blocked_commands(
+      e, "CONFIGURE of held channel Z",
+      [&] {
+        e.stop(kChanZ);
+        e.configure(chans[kChanZ]);
+      },
+      kChanY));
 
-  // Y's held dump is still held while its next block waits for the loop
-  // result, so the block after it shows when the search let it go
-  e.feed(1024);
-  const int64_t y_next = int64_t(rb_y[8] | (uint64_t(rb_y[9]) << 32));
+  // Y's search runs after X's or just before it, and Z's after both
   uint64_t released = 0;
   while (released == 0) {
     const auto rb = e.readback(kChanY);
     if (int64_t(rb[8] | (uint64_t(rb[9]) << 32)) > y_next) released = b.cycle;
-    if (b.cycle > written + 40000) fail("channel Y's held dump never left the lock unit");
+    if (b.cycle > cases[0].written + 40000) fail("channel Y's held dump never left the lock unit");
     b.run(100);
   }
-  std::printf("READBACK of Y valid %llu clocks and the command queue empty %llu clocks after its CMD write, Y's "
-              "next block dispatched within %llu clocks of it\n", (unsigned long long)(valid_at - written),
-              (unsigned long long)(empty_at - written), (unsigned long long)(released - written));
+  std::printf("Y's held dump gone within %llu clocks of the first READBACK's CMD write\n",
+              (unsigned long long)(released - cases[0].written));
+  ChanSetup restart_z = chans[kChanZ];
+  restart_z.at_block = false;
+  e.start(restart_z);
 
-  // Later records of X and Y, with tick 0 after the restart
-  e.feed(n0 + (w + 44) * 1024 - b.pb_taken);
+  // Later records of every channel against the model
+  e.feed(n0 + (w + 48) * 1024 - b.pb_taken);
   e.quiesce();
   for (int ch = 0; ch < kHeldPilots; ++ch) e.check_readback(ch);
   for (int ch = 0; ch < kHeldPilots; ++ch) e.stop(ch);
   e.finish();
   const uint64_t searches = b.model.lock_model()->searches - searches_before;
-  bool x_written = false, y_written = false;
+  bool written[3] = {false, false, false};
   for (const Record& r : ring_records(e, 0)) {
-    if (r.type() != kRecMeas) continue;
-    if (r.channel() == kChanX) x_written = true;
-    if (r.channel() == kChanY) y_written = true;
+    if (r.type() == kRecMeas && r.channel() >= kChanX) written[r.channel() - kChanX] = true;
   }
   std::printf("%llu windows searched\n", (unsigned long long)searches);
   expect(searches >= kHeldPilots, "fewer than eight windows searched, so the stimulus failed");
-  expect(released - written > 2000, "Y's dump left the lock unit within 2,000 clocks of the commands, so the "
-                                    "stimulus did not hold X and Y behind the searches");
-  expect(rb_y == exp_y, "readback words of Y differ from the model");
-  expect(x_written && y_written, "no measurement record of X or Y after the restart");
-  expect(valid_at - written <= kCommandBound,
-         "RB_STATUS of Y valid " + std::to_string(valid_at - written) + " clocks after its CMD write, behind the " +
-             "START of blocked channel X, bound " + std::to_string(kCommandBound));
-  expect(empty_at - written <= kCommandBound,
-         "CMDQ_STATUS empty " + std::to_string(empty_at - written) + " clocks after the CMD write, bound " +
-             std::to_string(kCommandBound));
+  expect(released - cases[0].written > 2000, "Y's held dump left within 2,000 clocks of the commands, so X's "
+                                             "may not have been held at its START");
+  expect(released > cases[1].written, "Y's held dump left before the CONFIGURE of Z, so Z's may not have been held");
+  expect(written[0] && written[1] && written[2], "no measurement record of X, Y or Z after the commands");
+
+  std::vector<std::string> problems;
+  for (const HeldCase& c : cases) {
+    if (c.valid - c.written > kCommandBound) {
+      problems.push_back(c.what + ": RB_STATUS valid " + std::to_string(c.valid - c.written) +
+                         " clocks after the READBACK's CMD write, bound " + std::to_string(kCommandBound));
+    }
+    if (c.empty - c.written > kCommandBound) {
+      problems.push_back(c.what + ": CMDQ_STATUS empty " + std::to_string(c.empty - c.written) +
+                         " clocks after the READBACK's CMD write, bound " + std::to_string(kCommandBound));
+    }
+  }
+  for (const std::string& p : problems) std::printf("PROBLEM %s\n", p.c_str());
+  expect(problems.empty(), std::to_string(problems.size()) + " commands against the Commands section's bound");
 }
 
 struct Register {
