@@ -186,14 +186,14 @@ void t_ring_halt_edge(Env& e) {
 // =============================================================================
 // Half-cycle step at 1.48 to 1.52 samples per chip
 // =============================================================================
-// A 12.276 Msps stream decimated by 8. Stream sample s sums the instants
+// Input at 12.276 Msps decimated by 8. Stream sample s sums the instants
 // from n0 + 8 s, so its carrier and code phase are those of instant
 // n0 + 8 s + 3.5.
-constexpr double   kInputRate   = 12.276e6;
-constexpr unsigned kDecim       = 3;
-constexpr unsigned kInstPerBlk  = 1024u << kDecim;
-constexpr double   kStepDegrees = 10.0;   // carrier against the signal after the step
-constexpr uint32_t kStepRate    = 1u << 18;
+constexpr double   kInputRate     = 12.276e6;
+constexpr unsigned kDecim         = 3;
+constexpr unsigned kBlockInstants = 1024u << kDecim;
+constexpr double   kStepDegrees   = 10.0;      // carrier against the signal after the step
+constexpr uint32_t kStepRate      = 1u << 18;  // carrier rate offset that shows a step, about 94 Hz
 
 struct StepChan {
   Sat      sat;
@@ -237,22 +237,22 @@ void t_half_step(Env& e) {
     st.sec_base[0] = st.sec_base[1] = 16000;
     st.carr_rate = hz_to_rate(dopplers[k], fs);
     st.code_rate = uint32_t(std::lround(1023.0 / c.nc * 4294967296.0));
-    // Pilot, NO_SYNC, LOCK_USE = 0, no FLL, one update in stage 0 and four in stage 1
-    st.loop_lock = gps_loop(c.nc, true, 1, 4, 0, 0);
+    // Pilot, NO_SYNC, LOCK_USE = 0, no FLL, one update in stage 0 and two in stage 1
+    st.loop_lock = gps_loop(c.nc, true, 1, 2, 0, 0);
     st.loop_lock[1] = 0;
     st.loop_lock[3] = (st.loop_lock[3] & ~16u) | 4u;
     src.add(s.sig);
     chans.push_back(c);
   }
   e.stream_enable(0, false, kDecim, 2);
-  e.feed(3 * kInstPerBlk);
+  e.feed(3 * kBlockInstants);
   e.quiesce();
 
   // Started at the true rates with the carrier half a cycle off. The step
-  // comes at the eighth dump, and the tick about nine dumps after it.
+  // comes at the sixth dump, and the tick about nine dumps after it.
   const uint64_t n0 = b.model.stream_start(0);
   const uint64_t w = b.model.stream_wblock(0);
-  const uint64_t tick = n0 + (w + 32) * kInstPerBlk + 8;
+  const uint64_t tick = n0 + (w + 29) * kBlockInstants + 8;
   e.ticks(tick, 524288);
   for (size_t k = 0; k < chans.size(); ++k) {
     ChanSetup& st = chans[k].sat.setup;
@@ -274,7 +274,7 @@ void t_half_step(Env& e) {
     return wrap_cycles(src.carrier_cycles(k, stream_instant(n0, block * 1024)) - nco);
   };
   for (unsigned blk = 0; blk < 60; ++blk) {
-    e.feed(n0 + (w + blk + 1) * kInstPerBlk - b.pb_taken);
+    e.feed(n0 + (w + blk + 1) * kBlockInstants - b.pb_taken);
     if (blk < 6) continue;
     b.run(1500);
     bool all_ended = true;
@@ -304,7 +304,7 @@ void t_half_step(Env& e) {
   }
 
   expect(b.pb_taken < tick, "the steps ended after the tick");
-  e.feed(tick + 2 * kInstPerBlk - b.pb_taken);
+  e.feed(tick + 2 * kBlockInstants - b.pb_taken);
   e.quiesce();
   for (size_t k = 0; k < chans.size(); ++k) e.check_readback(int(k));
   e.finish();
