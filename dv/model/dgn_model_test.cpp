@@ -404,15 +404,22 @@ Figures figures(const Condition& cond, unsigned most, unsigned procs, unsigned b
 
 // Short run of six windows at 4.092 Msps, the first two with the seeds of
 // the RTL run. The pooled run decides the target, because six windows leave
-// the DLL figure a standard error of about 20%.
-void accuracy() {
+// the DLL figure a standard error of about 20%. Each check is its own test
+// (bias, PLL or DLL), so that a listed miss of one jitter hides no other
+// check, and each test runs the same six windows.
+void accuracy(const std::string& part) {
   Condition cond;
   const Figures f = figures(cond, 6, 1);
   check(f.pll.windows == 6 && f.pll.short_windows == 0, "six windows of 500 updates");
-  const double bound = 1.023e6 / (2.0 * cond.fs) + 3.0 * f.dll.bias_se;
-  check(std::fabs(f.dll.bias) <= bound, "DLL bias within half a sample and three standard errors");
-  check(std::fabs(f.pll.jitter * 360.0 / f.pll_ref - 1.0) <= 0.25, "PLL jitter within 25% of the thermal-noise expression");
-  check(std::fabs(f.dll.jitter / f.dll_ref - 1.0) <= 0.25, "DLL jitter within 25% of the thermal-noise expression");
+  if (part == "bias") {
+    const double bound = 1.023e6 / (2.0 * cond.fs) + 3.0 * f.dll.bias_se;
+    check(std::fabs(f.dll.bias) <= bound, "DLL bias within half a sample and three standard errors");
+  } else if (part == "pll") {
+    check(std::fabs(f.pll.jitter * 360.0 / f.pll_ref - 1.0) <= 0.25,
+          "PLL jitter within 25% of the thermal-noise expression");
+  } else {
+    check(std::fabs(f.dll.jitter / f.dll_ref - 1.0) <= 0.25, "DLL jitter within 25% of the thermal-noise expression");
+  }
 }
 
 // Code bias of one condition against the bound of the sampled replica: half
@@ -441,7 +448,11 @@ void pooled(const Condition& cond, unsigned most, unsigned procs) {
 int main(int argc, char** argv) {
   const std::string mode = argc > 1 ? argv[1] : "";
   if (mode == "--accuracy") {
-    accuracy();
+    accuracy("bias");
+  } else if (mode == "--accuracy-pll") {
+    accuracy("pll");
+  } else if (mode == "--accuracy-dll") {
+    accuracy("dll");
   } else if ((mode == "--pooled" || mode == "--sweep") && argc >= 9 && (argc - 3) % 6 == 0) {
     // Conditions as NAME FS DOPPLER D1 FIRST_SEED WINDOWS, then the processes
     const unsigned procs = unsigned(std::max(1, std::min(3, std::atoi(argv[argc - 1]))));

@@ -108,7 +108,8 @@ TOP_TESTS_LONG += tick5 blank pair_boc
 # by acq_dwell_streamed.
 TOP_TESTS_LONG += acq_stream
 
-TESTS      += $(addprefix top_,$(TOP_TESTS)) top_corner_min top_corner_max top_hist_min top_map_min model_selftest model_accuracy
+TESTS      += $(addprefix top_,$(TOP_TESTS)) top_corner_min top_corner_max top_hist_min top_map_min model_selftest
+TESTS      += model_accuracy model_accuracy_pll model_accuracy_dll
 TESTS      += top_acq_fft1024
 TESTS_LONG += $(addprefix top_,$(TOP_TESTS_LONG))
 
@@ -209,17 +210,26 @@ $(TOP_BUILD)/model/dgn_model_test: $(TOP_ROOT)/dv/model/dgn_model_test.cpp $(TOP
 	@mkdir -p $(dir $@)
 	$(CXX) -O2 -std=c++17 -Wall -o $@ $(filter %.cpp,$^)
 
-.PHONY: build.model_selftest build.model_accuracy test.model_selftest
-build.model_selftest build.model_accuracy: $(TOP_BUILD)/model/dgn_model_test
+.PHONY: build.model_selftest test.model_selftest
+build.model_selftest: $(TOP_BUILD)/model/dgn_model_test
 test.model_selftest: $(TOP_BUILD)/model/dgn_model_test
 	@$< > $(TOP_BUILD)/model/selftest.log 2>&1; rc=$$?; tail -20 $(TOP_BUILD)/model/selftest.log; \
 	  grep -q '^PASS' $(TOP_BUILD)/model/selftest.log && [ $$rc -eq 0 ]
 
-# Accuracy target on the bit-exact model: 35 dB-Hz, 10 Hz PLL, 1 Hz DLL, 1 ms, 500 updates
-.PHONY: test.model_accuracy
-test.model_accuracy: $(TOP_BUILD)/model/dgn_model_test
-	@$< --accuracy > $(TOP_BUILD)/model/accuracy.log 2>&1; rc=$$?; tail -12 $(TOP_BUILD)/model/accuracy.log; \
-	  grep -q '^PASS' $(TOP_BUILD)/model/accuracy.log && [ $$rc -eq 0 ]
+# Accuracy target on the bit-exact model: 35 dB-Hz, 10 Hz PLL, 1 Hz DLL, 1 ms,
+# 500 updates. model_accuracy checks the window count and the code bias,
+# model_accuracy_pll and model_accuracy_dll the two jitters.
+define MODEL_ACCURACY_RULE
+.PHONY: build.model_accuracy$(1) test.model_accuracy$(1)
+build.model_accuracy$(1): $(TOP_BUILD)/model/dgn_model_test
+test.model_accuracy$(1): $(TOP_BUILD)/model/dgn_model_test
+	@$$< --accuracy$(2) > $(TOP_BUILD)/model/accuracy$(1).log 2>&1; rc=$$$$?; \
+	  tail -12 $(TOP_BUILD)/model/accuracy$(1).log; \
+	  grep -q '^PASS' $(TOP_BUILD)/model/accuracy$(1).log && [ $$$$rc -eq 0 ]
+endef
+$(eval $(call MODEL_ACCURACY_RULE,,))
+$(eval $(call MODEL_ACCURACY_RULE,_pll,-pll))
+$(eval $(call MODEL_ACCURACY_RULE,_dll,-dll))
 
 # Pooled figures of the target, outside make test: windows of fresh seeds on
 # three processes, 30 at a time, until each jitter has a standard error
