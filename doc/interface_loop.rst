@@ -674,8 +674,9 @@ sample rates.
      - GPS C/A satellite 1, pilot (no data bits), 35 dB-Hz, carrier Doppler
        1,000 Hz, code Doppler the carrier Doppler over 1,540
    * - Samples
-     - 4.092 Msps and 16.368 Msps, 4-bit, Gaussian noise of 2 LSB per
-       component
+     - 4.092 Msps and 16.368 Msps, 4-bit codes of the converter levels of
+       the stream datapath, Gaussian noise of 2 LSB per component. A
+       converter input v (in LSB) gives the code floor(v), saturated.
    * - Start
      - START at the true code phase, carrier phase, code rate and carrier
        rate

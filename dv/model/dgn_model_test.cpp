@@ -96,7 +96,8 @@ struct Errors {
   std::vector<double> phase, code;
 };
 
-// The stimulus is drawn for stream 0 alone, as the RTL accuracy run draws it
+// The stimulus is drawn for stream 0 alone and with the specified converter
+// levels, as the RTL accuracy run draws it
 Errors track(const Condition& cond, uint64_t seed, uint64_t periods, Model** keep = nullptr, bool ticks = false) {
   Params p;
   p.streams = 1;
@@ -109,6 +110,7 @@ Errors track(const Condition& cond, uint64_t seed, uint64_t periods, Model** kee
   const uint32_t nc = uint32_t(std::lround(fs / 1000.0));
   SignalSource src(p, seed, 2.0);
   src.set_sample_rate(fs);
+  src.set_converter_levels(true);
   SignalSpec g;
   g.stream = 0;
   g.primary[0] = gps_ca_code(1);

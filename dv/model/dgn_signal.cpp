@@ -166,7 +166,8 @@ void SignalSource::next(Sample* out) {
       x += sigma_ * norm_(rng_);
       y += sigma_ * norm_(rng_);
     }
-    const int qi = int(std::lround(x)), qq = int(std::lround(y));
+    const long qi = levels_ ? long(std::floor(x)) : std::lround(x);
+    const long qq = levels_ ? long(std::floor(y)) : std::lround(y);
     out[s].i = int8_t(qi < lo ? lo : (qi > hi ? hi : qi));
     out[s].q = int8_t(qq < lo ? lo : (qq > hi ? hi : qq));
   }

@@ -179,6 +179,7 @@ RunResult accuracy_run(Env& e, unsigned run, bool again) {
   one.streams = 1;
   SignalSource src(one, kFirstSeed + run, 2.0);
   src.set_sample_rate(kAccFs);
+  src.set_converter_levels(true);
   const SignalSpec g = accuracy_signal();
   src.add(g);
   b.source = &src;
