@@ -706,6 +706,13 @@ sample, ``1 / (2 * k)`` chip. The bias and the excess jitter fall as the edges c
 more samples within the DLL's time constant of ``1 / (4 * Bn)``. A sample
 rate that is no multiple of the chip rate has no such interval.
 
+The stream datapath and the lanes correlate the raw codes, which lie 1/2 LSB
+below the converter levels in I and in Q. After carrier wipe-off this
+offset is a tone at the Doppler frequency, and it leaks into every tap in
+proportion to the code's spectrum there, with a phase set by the code and
+carrier start. It adds to the bias and jitter of both loops when the
+Doppler is not zero.
+
 The table below gives the DLL bias and jitter of the bit-exact model against
 samples per chip and code Doppler, with the standard error of each figure
 in parentheses. The pooled rows were measured by ``make accuracy-pooled`` and
@@ -730,70 +737,70 @@ bound at both rates.
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.045 (0.007) chip
-     - 173% (12%)
+     - +0.049 (0.011) chip
+     - 249% (19%)
      - 12
    * - 4.092 Msps
      - 4
      - 500 Hz
      - 0.32 chip/s
      - 1 chip
-     - +0.009 (0.007) chip
-     - 178% (18%)
+     - +0.011 (0.008) chip
+     - 205% (16%)
      - 12
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - -0.003 (0.002) chip
-     - 143% (4.7%)
-     - 90, pooled
+     - -0.005 (0.001) chip
+     - 186% (2.4%)
+     - 300, pooled
    * - 4.092 Msps
      - 4
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - +0.001 (0.005) chip
-     - 122% (14%)
+     - +0.003 (0.004) chip
+     - 110% (14%)
      - 12
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 0.5 chip
-     - -0.001 (0.002) chip
-     - 132% (11%)
+     - -0.001 (0.004) chip
+     - 203% (7.3%)
      - 12
    * - 4.1 Msps
      - 4.008
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - +0.004 (0.005) chip
-     - 112% (12%)
+     - +0.006 (0.005) chip
+     - 140% (9.8%)
      - 12
    * - 16.368 Msps
      - 16
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.028 (0.007) chip
-     - 122% (15%)
+     - +0.022 (0.006) chip
+     - 144% (12%)
      - 6
    * - 16.368 Msps
      - 16
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - -0.002 (0.002) chip
-     - 102% (4.6%)
-     - 60, pooled
+     - -0.004 (0.004) chip
+     - 473% (3.2%)
+     - 300, pooled
    * - 16.368 Msps
      - 16
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - -0.002 (0.009) chip
-     - 140% (13%)
+     - +0.005 (0.005) chip
+     - 105% (11%)
      - 6
