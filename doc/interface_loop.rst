@@ -710,8 +710,8 @@ The stream datapath and the lanes correlate the raw codes, which lie 1/2 LSB
 below the converter levels in I and in Q. After carrier wipe-off this
 offset is a tone at the Doppler frequency, and it leaks into every tap in
 proportion to the code's spectrum there, with a phase set by the code and
-carrier start. It adds to the bias and jitter of both loops when the
-Doppler is not zero.
+carrier start. It shifts the carrier phase and changes the jitter of both
+loops when the Doppler is not zero.
 
 The table below gives the DLL bias and jitter of the bit-exact model against
 samples per chip and code Doppler, with the standard error of each figure
