@@ -250,19 +250,26 @@ two-quadrant form and clears the check. If its normalized prompt has
 ``I < 0``, the update takes a half-cycle step:
 
 * its result carries ``carr_rate + H`` (modulo 2^32), with
-  ``H = floor(floor(2^31 / NC) / M)``, and H = 0 when NC or M is zero. The
-  channel's last carrier rate excludes H, and the code rate is not aided
-  by it.
+  ``H = floor(2^21 / j)`` and ``j = floor((((t - 1) mod 1,024) + M * NC) / 1,024)``
+  for the dump's sample index t, and H = 0 when j is zero. The channel's
+  last carrier rate excludes H, and the code rate is not aided by it.
 * the FLL reference is left invalid,
 * the next update of the channel takes ``e_p = 0`` and also leaves the FLL
   reference invalid,
 * every accepted dump after it, up to and including that next update,
   returns apply = 1.
 
-The next dump's result therefore ends the step after the M code periods of
-one dump, which advances the carrier NCO by about half a cycle. The prompts
-integrated during the step are turned by up to half a cycle, so the update
-that uses them takes no phase or frequency error from them. START clears
+A loop result takes effect at the dispatch of the block after its dump's
+block, so the rate with H is in force from the block boundary after the
+stepping dump to the block boundary after the next dump, whose result ends
+the step. With the next dump M * NC samples after the stepping dump, that is
+1,024 * j samples, and the carrier NCO advances by half a cycle to within
+j * 2^-22 cycle. A next dump that falls on the other side of a block
+boundary from sample t + M * NC (when NC is not exactly the number of
+samples per code period, or an integration count correction moves the dump)
+lengthens or shortens the step by one block. The prompts integrated during
+the step are turned by up to half a cycle, so the update that uses them
+takes no phase or frequency error from them. START clears
 the check, and START and NCO_WRITE clear the state that follows a step. Any
 other stage change, including a loss of lock, clears the check.
 
