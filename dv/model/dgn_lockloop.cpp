@@ -753,8 +753,10 @@ LoopResult SpecLoop::dump(const Event& ev, const LockState& lock, const ChanCfg&
     c.last_carr = carr;
     c.last_code = code;
 
-    // Half-cycle step over the next dump, H = floor(floor(2^31 / NC) / M)
-    if (half && c.nc && c.m) carr += uint32_t(((uint64_t(1) << 31) / c.nc) / c.m);
+    // Half-cycle step from the block boundary after this dump to the one
+    // after the next dump, H = floor(2^21 / j)
+    const uint64_t blocks = ((uint64_t(ev.sidx - 1) & 1023) + uint64_t(c.m) * c.nc) >> 10;
+    if (half && blocks) carr += uint32_t((uint64_t(1) << 21) / blocks);
   }
 
   // Stage progress, or the fall back to pull-in on a loss of lock

@@ -40,23 +40,24 @@ module dgn_loop_core
   // ---------------------------------------------------------------------------
   // Working registers
   // ---------------------------------------------------------------------------
-  seq_e                seq_r;
-  seq_e                seq_nxt;
-  lock_event_t         dump_r;
-  loop_cfg_t           cfg_r;
-  filt_state_t         st_r;
-  loop_update_t        upd_r;
-  logic                emit_r;
-  logic                write_r;
-  logic         [ 3:0] idx_r;
-  logic         [ 3:0] mac_pend_r;
-  mac_bank_t           mres_r;
-  st_t                 t_r        [7];
-  st_t                 vel_pre_r;
-  logic signed  [31:0] dc_r;
-  logic signed  [34:0] code_raw_r;
-  logic         [31:0] half_r;
-  logic                half_end_r;
+  seq_e                        seq_r;
+  seq_e                        seq_nxt;
+  lock_event_t                 dump_r;
+  loop_cfg_t                   cfg_r;
+  filt_state_t                 st_r;
+  loop_update_t                upd_r;
+  logic                        emit_r;
+  logic                        write_r;
+  logic         [         3:0] idx_r;
+  logic         [         3:0] mac_pend_r;
+  mac_bank_t                   mres_r;
+  st_t                         t_r           [7];
+  st_t                         vel_pre_r;
+  logic signed  [        31:0] dc_r;
+  logic signed  [        34:0] code_raw_r;
+  logic         [        31:0] half_r;
+  logic         [BLOCKS_W-1:0] span_blocks_r;
+  logic                        half_end_r;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -262,9 +263,17 @@ module dgn_loop_core
   // ---------------------------------------------------------------------------
   // Divider
   // ---------------------------------------------------------------------------
-  logic     [DIV_D_W-1:0] sync_divisor;
-  div_req_t               result_div;
-  div_req_t               div;
+  logic     [ DIV_D_W-1:0] sync_divisor;
+  logic     [OFFSET_W-1:0] last_offset;
+  logic     [  SPAN_W-1:0] span;
+  div_req_t                result_div;
+  div_req_t                div;
+
+  // Results take effect at the next block, so the step rate runs from the
+  // block boundary after this dump to the one after the next dump, M * NC
+  // samples on. The offset is that of sample t - 1 in its block.
+  assign last_offset = dump_r.ev.sidx[OFFSET_W-1:0] - OFFSET_W'(1);
+  assign span = SPAN_W'(cfg_r.integ) * SPAN_W'(cfg_r.nc) + SPAN_W'(last_offset);
 
   always_comb begin
     case (idx_r[1:0])
@@ -287,15 +296,9 @@ module dgn_loop_core
       end
       SQ_HALF_DIV: begin
         result_div.start    = 1'b1;
-        result_div.dividend = 64'h8000_0000;
-        result_div.divisor  = DIV_D_W'(cfg_r.nc);
-        result_div.bits     = 7'd32;
-      end
-      SQ_HALF_DIV2: begin
-        result_div.start    = 1'b1;
-        result_div.dividend = 64'(half_r);
-        result_div.divisor  = DIV_D_W'(cfg_r.integ);
-        result_div.bits     = 7'd32;
+        result_div.dividend = 64'h20_0000;
+        result_div.divisor  = DIV_D_W'(span_blocks_r);
+        result_div.bits     = 7'd22;
       end
       SQ_SYNC_DIV: begin
         result_div.start    = dump_r.lock.sync_valid;
@@ -401,11 +404,10 @@ module dgn_loop_core
       SQ_COMB4:      seq_nxt = SQ_AID;
       SQ_AID:        if (idx_r != '0 && mac_pend_r == '0) seq_nxt = SQ_CODE;
       SQ_CODE:       seq_nxt = SQ_CLAMP;
-      SQ_CLAMP:      seq_nxt = half ? SQ_HALF_DIV : SQ_SYNC_DIV;
+      SQ_CLAMP:      seq_nxt = half ? SQ_HALF_SPAN : SQ_SYNC_DIV;
+      SQ_HALF_SPAN:  seq_nxt = SQ_HALF_DIV;
       SQ_HALF_DIV:   seq_nxt = SQ_HALF_WAIT;
-      SQ_HALF_WAIT:  if (div_done) seq_nxt = SQ_HALF_DIV2;
-      SQ_HALF_DIV2:  seq_nxt = SQ_HALF_WAIT2;
-      SQ_HALF_WAIT2: if (div_done) seq_nxt = SQ_SYNC_DIV;
+      SQ_HALF_WAIT:  if (div_done) seq_nxt = SQ_SYNC_DIV;
       SQ_SYNC_DIV:   seq_nxt = dump_r.lock.sync_valid ? SQ_SYNC_WAIT : SQ_STAGE;
       SQ_SYNC_WAIT: begin
         if (div_done) seq_nxt = (idx_r == 4'd3) ? SQ_STAGE : SQ_SYNC_DIV;
@@ -549,13 +551,13 @@ module dgn_loop_core
           end
         end
 
-        // half-cycle step floor(floor(2^31 / NC) / M), zero for a zero divisor
-        SQ_HALF_WAIT: begin
-          if (div_done) half_r <= (cfg_r.nc == '0) ? '0 : div_q[31:0];
+        SQ_HALF_SPAN: begin
+          span_blocks_r <= BLOCKS_W'(span >> OFFSET_W);
         end
 
-        SQ_HALF_WAIT2: begin
-          if (div_done) half_r <= (cfg_r.integ == '0) ? '0 : div_q[31:0];
+        // half-cycle step floor(2^21 / blocks), zero for no block
+        SQ_HALF_WAIT: begin
+          if (div_done) half_r <= (span_blocks_r == '0) ? '0 : div_q[31:0];
         end
 
         SQ_SYNC_WAIT: begin

@@ -237,7 +237,8 @@ extern "C" void model_chctl(int op, int ch, int session, int gen, const svBitVec
 }
 
 // sums: VE, E, P, L, VL, AUX as I then Q, 32-bit each
-extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, int sec_idx0,
+extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, long long sidx,
+                           int sec_idx0,
                            const svBitVecVal *sums, int pll_lock, int bit_sync, int sec_sync,
                            int sync_valid, int sync_delta, int lol_new, int *emit, int *apply,
                            int *carr_rate, int *code_rate, int *code_step, int *sec0, int *sec1,
@@ -407,7 +408,10 @@ extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, 
 
     uint32_t h = 0;
     if (half) {
-        h = (f.nc != 0 && f.integ != 0) ? (uint32_t)(((1ull << 31) / f.nc) / (uint64_t)f.integ) : 0;
+        // The step rate runs from the block boundary after this dump to the
+        // one after the next dump, M * NC samples on
+        const uint64_t blocks = (((uint64_t)(sidx - 1) & 1023) + (uint64_t)f.integ * f.nc) >> 10;
+        h = blocks ? (uint32_t)((1ull << 21) / blocks) : 0;
         r.half = 1;
     }
 

@@ -28,6 +28,7 @@ module tb_lockloop
     input int session,
     input int gen,
     input int partial,
+    input longint sidx,
     input int sec_idx0,
     input bit [383:0] sums,
     input int pll_lock,
@@ -170,7 +171,8 @@ module tb_lockloop
       int emit, apply, cr, kr, ks, s0, s1, m0, m1, flags;
       loop_update_t e;
       model_dump(int'(dump.ev.kind), int'(dump.ev.channel), int'(dump.ev.session),
-                 int'(dump.ev.gen), int'(dump.ev.partial), int'(dump.ev.sec_idx[0]),
+                 int'(dump.ev.gen), int'(dump.ev.partial), longint'(dump.ev.sidx),
+                 int'(dump.ev.sec_idx[0]),
                  pack_sums(dump), int'(dump.lock.pll_lock), int'(dump.lock.bit_sync),
                  int'(dump.lock.sec_sync), int'(dump.lock.sync_valid),
                  int'(dump.lock.sync_delta), int'(dump.lock.lol_new), emit, apply, cr, kr, ks,

@@ -28,6 +28,7 @@ module tb_loop
     input int session,
     input int gen,
     input int partial,
+    input longint sidx,
     input int sec_idx0,
     input bit [383:0] sums,
     input int pll_lock,
@@ -158,7 +159,8 @@ module tb_loop
       int emit, apply, cr, kr, ks, s0, s1, m0, m1, flags;
       expect_t e;
       model_dump(int'(dump.ev.kind), int'(dump.ev.channel), int'(dump.ev.session),
-                 int'(dump.ev.gen), int'(dump.ev.partial), int'(dump.ev.sec_idx[0]),
+                 int'(dump.ev.gen), int'(dump.ev.partial), longint'(dump.ev.sidx),
+                 int'(dump.ev.sec_idx[0]),
                  pack_sums(dump), int'(dump.lock.pll_lock), int'(dump.lock.bit_sync),
                  int'(dump.lock.sec_sync), int'(dump.lock.sync_valid),
                  int'(dump.lock.sync_delta), int'(dump.lock.lol_new), emit, apply, cr, kr, ks,
@@ -788,6 +790,121 @@ module tb_loop
   endtask
 
   // ---------------------------------------------------------------------------
+  // Half-cycle step against the block boundaries where results take effect
+  // ---------------------------------------------------------------------------
+  // The loops have zero bandwidth, so every result carries the seed and only
+  // the step moves the carrier. A result applies from the block boundary
+  // after its dump (the block holding t - 1) until the next applied result.
+  localparam longint BLOCK = longint'(BLOCK_SAMPLES);
+
+  function automatic longint boundary_after(input longint t);
+    return ((t - 1) / BLOCK + 1) * BLOCK;
+  endfunction
+
+  // Dumps 1 and 2 are the updates of stages 0 and 1, dump 3 aligns the group
+  // in stage 3, dump 4 steps and dump 5 ends the step
+  task automatic half_span_case(input int nc, input int m, input longint t_step,
+                                output real err_deg);
+    chctl_t      c;
+    lock_event_t d;
+    logic [31:0] seed;
+    logic [31:0] rate;
+    longint      t;
+    longint      from;
+    longint      excess;
+    int          steps_before;
+
+    seed = $urandom();
+    c = '0;
+    c.channel = ch_t'(1);
+    c.op = CMD_CONFIGURE;
+    c.shadow[SH_CFG1] = {11'b0, 5'(m), 16'd1023};
+    c.shadow[SH_SPACING] = {5'b0, 11'd1024, 5'b0, 11'd512};
+    c.shadow[SH_C0_SEC] = {5'b0, 11'(20 * m), 16'd0};
+    c.shadow[SH_LOOP0+3] = {8'd0, 8'd4, 3'b0, 5'd1, 2'b0, 6'b001100};
+    c.shadow[SH_LOOP0+4] = 32'(nc);
+    c.shadow[SH_LOOP0+5] = 32'd2788943;
+    c.shadow[SH_LOOP0+6] = {8'd1, 8'd1, 2'b0, 14'd1023};
+    send_chctl(c);
+    ch_session[1] = ch_session[1] + 1'b1;
+    c.op = CMD_START;
+    c.session = ch_session[1];
+    c.gen = 8'd3;
+    c.shadow[SH_CARR_RATE] = seed;
+    c.shadow[SH_CODE_RATE] = 32'h0400_0000;
+    send_chctl(c);
+
+    steps_before = halves;
+    rate   = seed;
+    from   = 0;
+    excess = 0;
+    for (longint k = 1; k <= 6; k++) begin
+      t = t_step + (k - 4) * longint'(m) * longint'(nc);
+      d = '0;
+      d.ev.kind = EV_DUMP;
+      d.ev.channel = ch_t'(1);
+      d.ev.session = ch_session[1];
+      d.ev.gen = 8'd3;
+      d.ev.periods = 5'(m);
+      d.ev.sidx = sidx_t'(t);
+      d.ev.sums[TAP_P].i = -32'sd400000;
+      d.ev.sums[TAP_P].q = 32'sd1000;
+      d.ev.sums[TAP_E].i = -32'sd200000;
+      d.ev.sums[TAP_L].i = -32'sd200000;
+      d.lock.pll_lock = 1'b1;
+      send_dump(d);
+      drain();
+      if (last_upd.apply) begin
+        excess += longint'(signed'(rate - seed)) * (boundary_after(t) - from);
+        from = boundary_after(t);
+        rate = last_upd.carr_rate;
+      end
+    end
+    check(halves - steps_before == 1,
+          $sformatf("NC %0d M %0d: one half-cycle step, %0d seen", nc, m, halves - steps_before));
+    check(rate == seed, $sformatf("NC %0d M %0d: step ended", nc, m));
+    err_deg = (real'(excess) / 4294967296.0 - 0.5) * 360.0;
+  endtask
+
+  // Stepping dumps at the first, second and last samples of a block, at its
+  // middle and at random offsets
+  task automatic run_half_span();
+    int     ncs[] = '{1024, 1514, 1534, 1555, 2046, 4092};
+    int     offsets[] = '{0, 1, 2, 512, 1023};
+    real    err;
+    real    worst = 0.0;
+    real    case_worst;
+    int     cases = 0;
+    longint t_step;
+    ready_pct = 100;
+    ch_session[1] = 8'd40;
+    for (int m = 1; m <= 4; m++) begin
+      foreach (ncs[n]) begin
+        case_worst = 0.0;
+        for (int r = 0; r < 12; r++) begin
+          int offset;
+          offset = (r < 5) ? offsets[r] : int'($urandom_range(1023));
+          t_step = 64'd409600 + longint'(offset);
+          half_span_case(ncs[n], m, t_step, err);
+          if ((err < 0 ? -err : err) > (case_worst < 0 ? -case_worst : case_worst)) begin
+            case_worst = err;
+          end
+          check(err < 2.0 && err > -2.0,
+                $sformatf("NC %0d M %0d stepping dump at %0d: step advance %0.2f deg from half a cycle",
+                          ncs[n], m, t_step, err));
+          cases++;
+        end
+        $display("half_span: NC %0d M %0d, worst step advance %0.4f deg from half a cycle",
+                 ncs[n], m, case_worst);
+        if ((case_worst < 0 ? -case_worst : case_worst) > (worst < 0 ? -worst : worst)) begin
+          worst = case_worst;
+        end
+      end
+    end
+    $display("half_span: %0d cases, worst step advance %0.4f deg from half a cycle", cases, worst);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -809,6 +926,7 @@ module tb_loop
       "dll_noise":  run_dll_noise();
       "dll_gain":   run_dll_gain();
       "half":       run_half();
+      "half_span":  run_half_span();
       default:      $fatal(1, "unknown test %s", test);
     endcase
     check(expected.size() == 0, "every pilot dump answered");

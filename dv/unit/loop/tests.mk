@@ -12,6 +12,7 @@ $(eval $(call verilator_run,loop_closed,loop,33,+TEST=closed))
 $(eval $(call verilator_run,loop_dll_noise,loop,35,+TEST=dll_noise))
 $(eval $(call verilator_run,loop_dll_gain,loop,36,+TEST=dll_gain))
 $(eval $(call verilator_run,loop_half,loop,37,+TEST=half))
+$(eval $(call verilator_run,loop_half_span,loop,38,+TEST=half_span))
 
 $(eval $(call verilator_build,loop_ch128,tb_loop,$(LOOP_SOURCES),-GCHANNELS=128))
 $(eval $(call verilator_run,loop_random_ch128,loop_ch128,34,+TEST=random))
