@@ -604,8 +604,8 @@ cycle count, carrier rate, chip fraction, effective code rate, chip index,
 secondary indices, integration counts and epoch count, all as used for that
 sample. It then advances next_tick_sidx by the tick period in stream samples
 and next_tick_num by one. A dump at the same sample comes before the latch.
-A channel latches only ticks that had not yet arrived when it was started
-(see the time base), so a tick whose marker has been written is never latched.
+A channel latches only ticks that had not yet arrived when its next tick was
+derived (see START), so a tick whose marker has been written is never latched.
 
 Event order
 -----------
@@ -683,9 +683,6 @@ The rules below complete the command table.
 * CONFIGURE checks component 1's secondary and LFSR lengths also in single
   mode, and DATA_INTEG only in pair mode.
 * START clears the channel's overrun status bit.
-* START with ticks disabled sets the channel's next tick stream sample index
-  to all ones and its next tick number to zero (readback words 12 to 14), so
-  it latches no tick until it is started again with ticks enabled.
 * READBACK of a channel that was never started returns zeros, except word 10.
 * At write-back the next block becomes the dispatched block plus one and
   code_step returns to zero. A write-back that reports a stale ring word
@@ -780,9 +777,33 @@ The context is loaded as follows: carrier rate, phase, code rate and chip
 fraction from words 12 to 15, chip index and secondary indices from words 16
 and 17, m0 and m1 from word 17, cycle count, epoch count and code_step zero,
 the LFSR states from words 19 and 20 and the noise register as given under
-code generation. The channel's next tick is the first tick whose input index
-has not arrived when START takes effect, converted to the stream sample index
-``(T - n0) >> DECIM``. A tick before n0 is skipped.
+code generation. The channel's next tick is then derived as given below.
+
+Next tick
+~~~~~~~~~
+
+The next tick of a channel is derived after START takes effect, for every
+active channel after ticks are enabled, and for every active channel of a
+stream after the stream starts a run. Let b be the channel's next block, n0
+the start index of the stream's current run and ``T_b = n0 + b * 1024 *
+2^DECIM`` the input index of the first sample of block b. The next tick is the
+first tick k with ``T_k >= T_b`` that has not arrived when the tick is
+derived. Its stream sample index ``(T_k - n0) >> DECIM`` and its number k are
+held in the context and appear in readback words 12 to 14. While ticks are
+disabled or the stream is not running, the next tick has stream sample index
+all ones and number zero, and the channel latches no tick until its next
+tick is derived again. A channel started while its stream is disabled, or
+enabled but short of its start index, is therefore derived again when the
+stream starts, with the n0 of that run.
+
+A derivation waits while the channel is in flight and while ``T_b`` lies more
+than one tick period beyond the time base's next tick, and it is made within
+CHANNELS + 4 clocks after it stops waiting. Until then the channel is not
+dispatched and is in no tick's set, and a tick that arrives before the
+derivation is left out. A channel whose ``T_b`` lies more than CHANNELS + 4
+instants ahead of the input index when START takes effect therefore latches
+exactly the first tick at or after ``T_b``, and a channel started at W or
+behind it latches from the first tick that arrives after its derivation.
 
 START checks the code position against the channel's configuration and is
 refused, as given under commands, when any of the values in the table below
@@ -974,20 +995,19 @@ ticks are ever waiting for their marker. A tick arrives when the core takes
 the instant with its input index. Every enabled stream has a sample at every
 tick.
 
-At a tick's arrival the time base takes the set of channels that are active
-and whose stream is enabled with a start index n0 at or before the tick. Each
-such channel must latch the tick. A channel being started counts as active
-from the clock in which START takes its next tick, so a tick that arrives
-before the channel is active still has the channel in its set. A tick behind
-the index at enable can arrive after a stream has started past it, and the
-channels of that stream, which skip the tick at START, are not in its set. A
-measurement record is written for every tick latch, with the lock fields the
-lock unit appended. The epoch marker of tick k follows the last measurement
-record of tick k when every channel of its set has latched the tick or has
-left it. A channel leaves the set when it stops for any reason, and when its
-stream is disabled while the tick lies at or beyond the stream's first
-incomplete block. A channel that leaves the set without latching is reported
-in the marker's missing mask, and one whose stream was disabled also in its
+At a tick's arrival the time base takes its set. A channel is in the set when
+it is active, its next tick has been derived (see START) as this tick or an
+earlier one, and its stream is running with a start index n0 at or before
+the tick. A channel is in the set exactly when its lane will latch the tick,
+which it does at stream sample index ``(T - n0) >> DECIM`` with the n0 of the
+stream's current run. A measurement record is written for every tick latch,
+with the lock fields the lock unit appended. The epoch marker of tick k
+follows the last measurement record of tick k when every channel of its set
+has latched the tick or has left it. A channel leaves the set when it stops
+for any reason, when its stream is disabled while the tick lies at or beyond
+the stream's first incomplete block, and when its next tick is to be derived
+again. A channel that leaves the set without latching is reported in the
+marker's missing mask, and one whose stream was disabled also in its
 excluded mask. If a fifth tick arrives while four wait, the oldest is marked
 at once with its missing channels in the missing mask.
 
@@ -1006,14 +1026,23 @@ is in the missing mask of that tick.
 Markers are written in tick order. LAST_MARKED holds the input index and
 number of the last marked tick and changes when its marker is produced.
 
-TICK_PHASE and TICK_PERIOD are taken when ticks are enabled and after reset.
+TICK_PHASE and TICK_PERIOD are taken when ticks are enabled, which includes
+the first clock after reset with ticks enabled. The taken period sets both the
+tick sequence and the step by which a lane advances a channel's next tick
+until ticks are enabled again, so a write to either register takes effect at
+the next enable. Enabling ticks starts the numbers at zero and marks every
+tick still waiting at once, with the channels that have not latched it in its
+missing mask. A latch of a tick of an earlier sequence that arrives after the
+enable is dropped, and every active channel's next tick is derived again from
+the new sequence.
+
 A tick arrives at the first instant whose index is at or beyond T_k, which is
 the instant T_k itself whenever the phase lies ahead of the index at enable.
 A tick latch whose tick is not yet marked is always written, and it takes the
 channel out of the marker's missing and excluded masks. A tick latch of a
 tick already marked is dropped, with no record and no count. For a channel of
-the tick's set this happens only after a fifth arrival has marked the tick,
-and that marker names the channel in its missing mask. The record path must
+the tick's set this happens only after a fifth arrival or an enable has marked
+the tick, and that marker names the channel in its missing mask. The record path must
 not be held off for a whole tick period.
 
 1PPS
@@ -1650,7 +1679,17 @@ resource.
      - Queued records are written whole. Loop results of the old session
        are dropped.
    * - START of a channel at a block before an arrived tick
-     - The channel latches ticks only from the first tick not yet arrived.
+     - The channel latches ticks only from the first tick not yet arrived
+       when its next tick is derived.
+   * - START of a channel at a block beyond the next tick
+     - The channel leaves out every tick before its start block and latches
+       the first tick at or after it.
+   * - Ticks enabled again while channels are active
+     - Waiting ticks are marked at once. Every active channel's next tick is
+       derived from the new sequence.
+   * - TICK_PERIOD or TICK_PHASE written while ticks are enabled
+     - The time base and the lanes keep the values taken at enable until
+       ticks are enabled again.
    * - Two dumps, or a dump and a tick latch, on one sample
      - Pilot dump, then data dump, then tick latch.
    * - Events of different channels
@@ -1664,9 +1703,13 @@ resource.
      - Undefined codes for that channel. The host must not rewrite codes in
        use.
    * - Stream disabled while channels on it are active
-     - The channels stay active with no further blocks. Ticks beyond the
-       stream's last complete block exclude them from markers. Commands to
-       them apply at once.
+     - The channels stay active with no further blocks while the stream is
+       disabled. Ticks beyond the stream's last complete block exclude them
+       from markers. Commands to them apply at once.
+   * - Stream enabled again while channels on it are active
+     - The channels stay active and continue at their next block numbers in
+       the new run. Their next ticks are derived again with the new start
+       index, and they leave every waiting tick that they have not latched.
    * - CTRL.SOURCE change with a stream enabled
      - Refused, STATUS.SRC_REFUSED, IRQ_SRC_REFUSED.
    * - Ring read of a block already being overwritten
