@@ -18,6 +18,7 @@ module dgn_timebase
 
     output sidx_t        o_next_tick_index,
     output logic  [15:0] o_next_tick_num,
+    output logic  [31:0] o_tick_period,
 
     input logic    [CHANNELS-1:0] i_active,
     input stream_t [CHANNELS-1:0] i_ch_stream,
@@ -53,6 +54,7 @@ module dgn_timebase
   typedef struct packed {
     logic                valid;
     logic                forced;
+    logic                prior;
     logic [15:0]         num;
     sidx_t               index;
     logic [15:0]         records;
@@ -66,6 +68,7 @@ module dgn_timebase
   // ---------------------------------------------------------------------------
   sidx_t                   next_index_r;
   logic  [           15:0] next_num_r;
+  logic  [           31:0] period_r;
   logic                    arrive_r;
   sidx_t                   arrive_index_r;
   logic  [           15:0] arrive_num_r;
@@ -73,6 +76,7 @@ module dgn_timebase
 
   logic                    arrive;
   logic                    enabled_r;
+  logic                    enable_now;
   logic  [   CHANNELS-1:0] tick_set;
   logic  [    STREAMS-1:0] sampled;
   logic  [MAX_STREAMS-1:0] sampled_wide;
@@ -89,7 +93,9 @@ module dgn_timebase
   assign sampled_wide = MAX_STREAMS'(sampled);
 
   // The sequence restarts from TICK_PHASE whenever ticks are enabled, and
-  // after reset with ticks already enabled.
+  // after reset with ticks already enabled. The period is taken at the same
+  // clock, because the lanes step their next ticks by it.
+  assign enable_now = i_tick_cfg.enable && !enabled_r;
   assign arrive = enabled_r && i_tick_cfg.enable && i_index_valid && (i_index >= next_index_r);
 
   always_comb begin
@@ -102,16 +108,20 @@ module dgn_timebase
     if (!i_rst_n) begin
       next_index_r <= '0;
       next_num_r   <= '0;
+      period_r     <= '0;
       arrive_r     <= 1'b0;
       enabled_r    <= 1'b0;
     end else begin
       arrive_r  <= arrive;
       enabled_r <= i_tick_cfg.enable;
+      if (enable_now) begin
+        period_r <= i_tick_cfg.period;
+      end
       if (!i_tick_cfg.enable || !enabled_r) begin
         next_index_r <= i_tick_cfg.phase;
         next_num_r   <= '0;
       end else if (arrive) begin
-        next_index_r <= next_index_r + sidx_t'(i_tick_cfg.period);
+        next_index_r <= next_index_r + sidx_t'(period_r);
         next_num_r   <= next_num_r + 1'b1;
       end
     end
@@ -174,6 +184,7 @@ module dgn_timebase
   ch_t                               push_channel_r;
   logic [CHANNELS-1:0]               owed_r;
   logic [CHANNELS-1:0]               held_r;
+  logic [CHANNELS-1:0]               stale_r;
   logic [CHANNELS-1:0]               push_bit;
   logic [CHANNELS-1:0]               landing;
   logic [CHANNELS-1:0]               waiting;
@@ -183,6 +194,7 @@ module dgn_timebase
   logic [CHANNELS-1:0]               forced_lost;
   logic [CHANNELS-1:0]               owed_nxt;
   logic [CHANNELS-1:0]               held_nxt;
+  logic [CHANNELS-1:0]               stale_nxt;
   logic [   SLOTS-1:0][CHANNELS-1:0] oldest;
   logic [   SLOTS-1:0][CHANNELS-1:0] cut_mask;
 
@@ -231,18 +243,21 @@ module dgn_timebase
   assign take_latch   = i_tick_valid && out_free && !marker_ready;
   assign latch_bit    = CHANNELS'(1) << i_tick.ev.channel;
 
+  // Tick numbers restart at every enable, so a latch can only belong to a
+  // tick of the current sequence. Latches of the channels that were owing one
+  // at the enable are dropped instead.
   always_comb begin
     hit       = '0;
     hit_index = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (slot_r[k].valid && slot_r[k].num == i_tick.ev.tick_num) begin
+      if (slot_r[k].valid && !slot_r[k].prior && slot_r[k].num == i_tick.ev.tick_num) begin
         hit[k]    = 1'b1;
         hit_index = slot_r[k].index;
       end
     end
   end
 
-  assign latch_record = take_latch && |(hit & ~forced_bits());
+  assign latch_record = take_latch && !(|(stale_r & latch_bit)) && |(hit & ~forced_bits());
   assign landing      = take_latch ? latch_bit : '0;
 
   // oldest waiting tick of each channel
@@ -328,7 +343,8 @@ module dgn_timebase
     arriving.excluded = arrive_set_r & cut;
   end
 
-  // pop the marked head, force the oldest past four, append an arrival
+  // pop the marked head, force the waiting ticks at an enable or the oldest
+  // past four, append an arrival
   always_comb begin
     slot_nxt    = slot_upd;
     count_kept  = count_r;
@@ -341,6 +357,18 @@ module dgn_timebase
       end
       slot_nxt[SLOTS-1] = '0;
       count_kept = count_r - 1'b1;
+    end
+
+    if (enable_now) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (slot_nxt[k].valid) begin
+          forced_lost          = forced_lost | slot_nxt[k].expected;
+          slot_nxt[k].missing  = slot_nxt[k].missing | slot_nxt[k].expected;
+          slot_nxt[k].expected = '0;
+          slot_nxt[k].forced   = 1'b1;
+          slot_nxt[k].prior    = 1'b1;
+        end
+      end
     end
 
     count_nxt = count_kept;
@@ -383,16 +411,21 @@ module dgn_timebase
     end
   end
 
-  assign owed_nxt = (owed_r | push_bit) & ~landing;
-  assign held_nxt = holding & ~landing & ~lost;
+  // A channel stays stale from an enable until it is in the sets again with
+  // no latch on its way, so its latches of the earlier sequence are dropped.
+  assign owed_nxt  = (owed_r | push_bit) & ~landing;
+  assign held_nxt  = holding & ~landing & ~lost;
+  assign stale_nxt = enable_now ? '1 : stale_r & ~(i_active & ~owed_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owed_r <= '0;
-      held_r <= '0;
+      owed_r  <= '0;
+      held_r  <= '0;
+      stale_r <= '0;
     end else begin
-      owed_r <= owed_nxt;
-      held_r <= held_nxt;
+      owed_r  <= owed_nxt;
+      held_r  <= held_nxt;
+      stale_r <= stale_nxt;
     end
   end
 
@@ -492,6 +525,7 @@ module dgn_timebase
 
   assign o_next_tick_index = next_index_r;
   assign o_next_tick_num   = next_num_r;
+  assign o_tick_period     = period_r;
   assign o_tick_ready      = out_free && !marker_ready;
   assign o_rec_valid       = rec_valid_r;
   assign o_rec             = rec_r;
@@ -544,7 +578,8 @@ module dgn_timebase
 
   a_marker_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   take_marker && slot_r[1].valid |-> slot_r[1].num == slot_r[0].num + 1'b1);
+                   take_marker && slot_r[1].valid && slot_r[1].prior == slot_r[0].prior |->
+                   slot_r[1].num == slot_r[0].num + 1'b1);
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(
@@ -561,7 +596,19 @@ module dgn_timebase
 
   a_period_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_tick_cfg.enable |-> i_tick_cfg.period >= 32'd524288);
+                   enabled_r && i_tick_cfg.enable |-> period_r >= 32'd524288);
+
+  a_prior_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (prior_bits() & ~forced_bits()) == '0)
+  else $error("dgn_timebase: a tick of an earlier sequence still waits for latches");
+
+  function automatic logic [SLOTS-1:0] prior_bits();
+    logic [SLOTS-1:0] bits;
+    for (int k = 0; k < SLOTS; k++) begin
+      bits[k] = slot_r[k].valid && slot_r[k].prior;
+    end
+    return bits;
+  endfunction
 
   a_latch_pushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick_valid |-> |(owed_r & latch_bit))

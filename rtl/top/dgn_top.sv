@@ -381,6 +381,7 @@ module dgn_top
   loop_update_t                            upd;
   sidx_t                                   next_tick_index;
   logic [15:0]                             next_tick_num;
+  logic [31:0]                             tick_period;
   logic [CHANNELS-1:0]                     active;
   stream_t [CHANNELS-1:0]                  ch_stream;
   logic                                    err_valid;
@@ -451,7 +452,7 @@ module dgn_top
     .i_next_tick_index    (next_tick_index),
     .i_next_tick_num      (next_tick_num),
     .i_tick_enable        (tick_cfg.enable),
-    .i_tick_period        (tick_cfg.period),
+    .i_tick_period        (tick_period),
     .o_active             (active),
     .o_ch_stream          (ch_stream),
     .o_err_valid          (err_valid),
@@ -546,6 +547,7 @@ module dgn_top
     .i_index              (index),
     .o_next_tick_index    (next_tick_index),
     .o_next_tick_num      (next_tick_num),
+    .o_tick_period        (tick_period),
     .i_active             (active),
     .i_ch_stream          (ch_stream),
     .i_stream_running     (stream_running),

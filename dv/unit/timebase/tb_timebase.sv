@@ -26,6 +26,7 @@ module tb_timebase #(
   sidx_t                             index;
   sidx_t                             next_index;
   logic      [               15:0]   next_num;
+  logic      [               31:0]   tick_period;
   logic      [       CHANNELS-1:0]   active;
   stream_t   [       CHANNELS-1:0]   ch_stream;
   logic      [        STREAMS-1:0]   running;
@@ -54,6 +55,7 @@ module tb_timebase #(
       .i_index             (index),
       .o_next_tick_index   (next_index),
       .o_next_tick_num     (next_num),
+      .o_tick_period       (tick_period),
       .i_active            (active),
       .i_ch_stream         (ch_stream),
       .i_stream_running    (running),
@@ -90,6 +92,8 @@ module tb_timebase #(
   rec_t     expect_rec[$];
   longint   model_next;
   int       model_num;
+  longint   model_period;
+  bit       model_stale[CHANNELS];
   bit       model_active[CHANNELS];
   bit       model_owed[CHANNELS];
   bit       model_held[CHANNELS];
@@ -164,7 +168,7 @@ module tb_timebase #(
     wait_missing.push_back('0);
     wait_excluded.push_back('0);
     wait_records.push_back(0);
-    model_next += longint'(tick_cfg.period);
+    model_next += model_period;
     model_num = (model_num + 1) % 65536;
     flush_markers();
   endfunction
@@ -183,6 +187,11 @@ module tb_timebase #(
     int kept = model_held[c] ? oldest_expected(c) : -1;
     model_owed[c] = 0;
     model_held[c] = 0;
+    if (model_stale[c]) begin
+      model_stale[c] = !active[c];
+      dropped++;
+      return;
+    end
     model_record(t);
     if (kept >= 0 && kept < wait_num.size() && wait_num[kept] != int'(t.ev.tick_num)) begin
       wait_expected[kept] = wait_expected[kept] & ~channel_mask(c);
@@ -238,6 +247,23 @@ module tb_timebase #(
       wait_missing[k]  = wait_missing[k] | left;
     end
     flush_markers();
+  endfunction
+
+  // Enabling ticks marks every waiting tick, and the latches on their way
+  // belong to the earlier sequence.
+  function automatic void model_enable();
+    for (int k = 0; k < wait_num.size(); k++) begin
+      wait_missing[k]  = wait_missing[k] | wait_expected[k];
+      wait_expected[k] = '0;
+    end
+    flush_markers();
+    for (int c = 0; c < CHANNELS; c++) begin
+      model_held[c]  = 0;
+      model_stale[c] = model_owed[c] || !active[c];
+    end
+    model_next   = longint'(tick_cfg.phase);
+    model_num    = 0;
+    model_period = longint'(tick_cfg.period);
   endfunction
 
   function automatic void model_stream_stop(input int s);
@@ -356,6 +382,7 @@ module tb_timebase #(
     active[c] <= value;
     @(posedge clk);
     if (!value && model_active[c]) model_leave(c);
+    if (value && !model_owed[c]) model_stale[c] = 0;
     model_active[c] = value;
     settle();
   endtask
@@ -370,8 +397,21 @@ module tb_timebase #(
     settle();
   endtask
 
+  task automatic enable_ticks(input longint phase, input longint period);
+    @(posedge clk);
+    tick_cfg.enable <= 1'b0;
+    repeat (2) @(posedge clk);
+    tick_cfg.phase  <= sidx_t'(phase);
+    tick_cfg.period <= 32'(period);
+    @(posedge clk);
+    tick_cfg.enable <= 1'b1;
+    @(posedge clk);
+    model_enable();
+    settle();
+  endtask
+
   function automatic longint tick_index(input int k);
-    return longint'(tick_cfg.phase) + longint'(k) * longint'(tick_cfg.period);
+    return longint'(tick_cfg.phase) + longint'(k) * model_period;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -532,6 +572,46 @@ module tb_timebase #(
     check(markers_seen == 1, "tick 1 waits for the channel of the later stream");
     latch(1, 1);
     check(markers_seen == 2 && dropped == 0, "tick 1 marked");
+  endtask
+
+  // a period written while ticks are enabled waits for the next enable
+  task automatic test_period_taken();
+    longint taken = model_period;
+    set_active(0, 1);
+    @(posedge clk);
+    tick_cfg.period <= 32'(taken + 8192);
+    repeat (2) @(posedge clk);
+    instant(tick_index(0));
+    check(longint'(next_index) == longint'(tick_cfg.phase) + taken,
+          "tick 1 one taken period after tick 0");
+    check(longint'(tick_period) == taken, "period offered to the lanes is the taken one");
+    latch(0, 0);
+    instant(tick_index(1));
+    latch(0, 1);
+    enable_ticks(tick_index(2), taken + 8192);
+    check(longint'(tick_period) == taken + 8192, "new period taken at the enable");
+    instant(tick_index(0));
+    check(longint'(next_index) == tick_index(1), "tick 1 of the new sequence");
+    latch(0, 0);
+    check(markers_seen == 3, "three markers");
+  endtask
+
+  // Enabling ticks again marks the waiting ticks, and a latch of the earlier
+  // sequence that lands after a tick of the same number has arrived is dropped
+  task automatic test_enable_again();
+    for (int c = 0; c < 2; c++) set_active(c, 1);
+    instant(tick_index(0));
+    latch(0, 0);
+    push(1);
+    enable_ticks(tick_index(1), model_period);
+    check(markers_seen == 1, "waiting tick marked at the enable");
+    instant(tick_index(0));
+    land(1, 0);
+    check(dropped == 1 && records_seen == 1, "latch of the earlier sequence dropped");
+    latch(1, 0);
+    check(markers_seen == 1, "new tick 0 waits for channel 0");
+    latch(0, 0);
+    check(markers_seen == 2 && records_seen == 3, "new tick 0 marked with both latches");
   endtask
 
   // a fifth tick marks the oldest at once
@@ -732,6 +812,7 @@ module tb_timebase #(
       model_active[c] = 0;
       model_owed[c]   = 0;
       model_held[c]   = 0;
+      model_stale[c]  = 0;
     end
     for (int s = 0; s < STREAMS; s++) begin
       start_index[s] = sidx_t'(8 * $urandom_range(1000));
@@ -748,6 +829,7 @@ module tb_timebase #(
           "next tick is tick 0 while disabled");
     tick_cfg.enable = 1'b1;
     model_next = longint'(tick_cfg.phase);
+    model_period = longint'(tick_cfg.period);
     repeat (2) @(posedge clk);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     // a case on a string is not supported by Icarus Verilog
@@ -760,6 +842,8 @@ module tb_timebase #(
     else if (test_name == "stream_bound") test_stream_bound();
     else if (test_name == "skipped_tick") test_skipped_tick();
     else if (test_name == "fifth") test_fifth();
+    else if (test_name == "period_taken") test_period_taken();
+    else if (test_name == "enable_again") test_enable_again();
     else if (test_name == "random") test_random(60);
     else if (test_name == "first_channel") test_first_channel();
     else if (test_name == "reset") test_reset();

@@ -18,6 +18,8 @@ $(eval $(call verilator_run,timebase_reset,timebase,409,+TEST=reset))
 $(eval $(call verilator_run,timebase_first_channel,timebase,411,+TEST=first_channel))
 $(eval $(call verilator_run,timebase_stream_bound,timebase,412,+TEST=stream_bound))
 $(eval $(call verilator_run,timebase_skipped_tick,timebase,414,+TEST=skipped_tick))
+$(eval $(call verilator_run,timebase_period_taken,timebase,415,+TEST=period_taken))
+$(eval $(call verilator_run,timebase_enable_again,timebase,416,+TEST=enable_again))
 
 $(eval $(call verilator_build,timebase_wide,tb_timebase,$(TIMEBASE_SOURCES),-GCHANNELS=128 -GSTREAMS=4))
 $(eval $(call verilator_run,timebase_random_wide,timebase_wide,408,+TEST=random))
