@@ -146,25 +146,29 @@ module dgn_sched
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  logic    [CHANNELS-1:0] ready;
-  logic                   fire_dispatch;
-  logic                   fire_overrun;
-  index_t                 check_index;
-  blk_t                   check_block;
-  blk_t                   check_wblock;
-  logic                   read_valid;
-  index_t                 read_index;
-  logic                   hold_dispatch;
-  logic                   err_disp_busy;
-  ctx_t                   ctx_rdata;
-  ch_cfg_t                cfg_rdata;
-  rates_t                 slot_rdata;
+  logic       [CHANNELS-1:0] ready;
+  logic                      fire_dispatch;
+  logic                      fire_overrun;
+  index_t                    check_index;
+  blk_t                      check_block;
+  blk_t                      check_wblock;
+  logic                      read_valid;
+  index_t                    read_index;
+  logic                      hold_dispatch;
+  logic                      err_disp_busy;
+  ctx_t                      ctx_rdata;
+  ch_cfg_t                   cfg_rdata;
+  rates_t                    slot_rdata;
 
-  logic    [CHANNELS-1:0] block_set;
+  logic       [CHANNELS-1:0] block_set;
+  logic       [CHANNELS-1:0] tick_derived;
+  logic       [CHANNELS-1:0] tick_fresh;
+  tick_slot_t                tick_rdata;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      ready[c] = active_r[c] && !in_flight_r[c] && !cmd_wait[c] && (owed_r[c] <= 0);
+      ready[c] = active_r[c] && !in_flight_r[c] && !cmd_wait[c] && (owed_r[c] <= 0) &&
+                 tick_derived[c];
     end
   end
 
@@ -195,6 +199,8 @@ module dgn_sched
       .i_ctx         (ctx_rdata),
       .i_cfg         (cfg_rdata),
       .i_rates       (slot_rdata),
+      .i_tick_fresh  (tick_fresh),
+      .i_tick        (tick_rdata),
       .i_tick_period (i_tick_period),
       .i_stream_decim(i_stream_decim),
       .o_disp_valid  (o_disp_valid),
@@ -314,14 +320,12 @@ module dgn_sched
   logic      do_nco;
   /* verilator lint_off UNUSEDSIGNAL */  // range is checked in the command engine
   ch_t       do_channel;
-  ch_t       join_channel;
   /* verilator lint_on UNUSEDSIGNAL */
   index_t    do_index;
-  index_t    join_index;
   blk_t      start_block;
   logic      start_hold;
   stream_t   start_stream;
-  logic      start_join;
+  ctx_t      cmd_ctx_rdata;
   logic      err_cmd_push;
   err_info_t err_cmd_info;
   logic      err_cmd_busy;
@@ -330,64 +334,91 @@ module dgn_sched
       .CHANNELS(CHANNELS),
       .STREAMS (STREAMS)
   ) u_cmd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_run          (run_r),
+      .i_cmd_valid    (i_cmd_valid),
+      .o_cmd_ready    (o_cmd_ready),
+      .i_cmd          (i_cmd),
+      .o_wait_valid   (cmd_wait_valid),
+      .o_wait_channel (cmd_wait_channel),
+      .i_in_flight    (in_flight_r),
+      .i_active       (active_r),
+      .i_configured   (configured_r),
+      .i_overrun      (overrun_r),
+      .i_started      (started_r),
+      .i_session      (session_r),
+      .i_gen          (gen_r),
+      .i_ch_stream    (stream_r),
+      .i_lengths      (lengths_r),
+      .i_wblock       (wblock_r),
+      .o_ctx_req      (cmd_ctx_req),
+      .o_ctx_we       (cmd_ctx_we),
+      .o_ctx_wdata    (cmd_ctx_wdata),
+      .i_ctx_gnt      (cmd_ctx_gnt),
+      .i_ctx_rdata    (cmd_ctx_rdata),
+      .o_hold_dispatch(hold_dispatch),
+      .o_cfg_req      (cmd_cfg_req),
+      .o_cfg_wdata    (cmd_cfg_wdata),
+      .i_cfg_gnt      (cmd_cfg_gnt),
+      .o_do_config    (do_config),
+      .o_do_start     (do_start),
+      .o_do_stop      (do_stop),
+      .o_do_nco       (do_nco),
+      .o_do_channel   (do_channel),
+      .o_start_block  (start_block),
+      .o_start_hold   (start_hold),
+      .o_start_stream (start_stream),
+      .o_chctl_valid  (o_chctl_valid),
+      .i_chctl_ready  (i_chctl_ready),
+      .o_chctl        (o_chctl),
+      .o_rb_valid     (o_rb_valid),
+      .o_rb_channel   (o_rb_channel),
+      .o_rb_words     (o_rb_words),
+      .o_refused      (o_cmd_refused),
+      .o_refused_op   (o_cmd_refused_op),
+      .o_err_push     (err_cmd_push),
+      .o_err_info     (err_cmd_info),
+      .i_err_free     (!err_cmd_busy)
+  );
+
+  assign do_index = do_channel[INDEX_W-1:0];
+
+  // ===========================================================================
+  // Next ticks
+  // ===========================================================================
+  logic       tick_write;
+  index_t     tick_write_index;
+  tick_slot_t tick_write_data;
+
+  dgn_sched_tick #(
+      .CHANNELS(CHANNELS),
+      .STREAMS (STREAMS)
+  ) u_tick (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_run               (run_r),
-      .i_cmd_valid         (i_cmd_valid),
-      .o_cmd_ready         (o_cmd_ready),
-      .i_cmd               (i_cmd),
-      .o_wait_valid        (cmd_wait_valid),
-      .o_wait_channel      (cmd_wait_channel),
-      .i_in_flight         (in_flight_r),
       .i_active            (active_r),
-      .i_configured        (configured_r),
-      .i_overrun           (overrun_r),
-      .i_started           (started_r),
-      .i_session           (session_r),
-      .i_gen               (gen_r),
-      .i_ch_stream         (stream_r),
-      .i_lengths           (lengths_r),
-      .i_wblock            (wblock_r),
+      .i_in_flight         (in_flight_r),
+      .i_stream            (stream_r),
+      .i_next_block        (next_block_r),
+      .i_start             (do_start),
+      .i_start_index       (do_index),
+      .i_take              (fire_dispatch),
+      .i_take_index        (check_index),
+      .i_stream_running    (i_stream_running),
       .i_stream_start_index(i_stream_start_index),
       .i_stream_decim      (i_stream_decim),
       .i_next_tick_index   (i_next_tick_index),
       .i_next_tick_num     (i_next_tick_num),
       .i_tick_enable       (i_tick_enable),
       .i_tick_period       (i_tick_period),
-      .o_ctx_req           (cmd_ctx_req),
-      .o_ctx_we            (cmd_ctx_we),
-      .o_ctx_wdata         (cmd_ctx_wdata),
-      .i_ctx_gnt           (cmd_ctx_gnt),
-      .i_ctx_rdata         (ctx_rdata),
-      .o_hold_dispatch     (hold_dispatch),
-      .o_cfg_req           (cmd_cfg_req),
-      .o_cfg_wdata         (cmd_cfg_wdata),
-      .i_cfg_gnt           (cmd_cfg_gnt),
-      .o_do_config         (do_config),
-      .o_do_start          (do_start),
-      .o_do_stop           (do_stop),
-      .o_do_nco            (do_nco),
-      .o_do_channel        (do_channel),
-      .o_start_block       (start_block),
-      .o_start_hold        (start_hold),
-      .o_start_stream      (start_stream),
-      .o_start_join        (start_join),
-      .o_join_channel      (join_channel),
-      .o_chctl_valid       (o_chctl_valid),
-      .i_chctl_ready       (i_chctl_ready),
-      .o_chctl             (o_chctl),
-      .o_rb_valid          (o_rb_valid),
-      .o_rb_channel        (o_rb_channel),
-      .o_rb_words          (o_rb_words),
-      .o_refused           (o_cmd_refused),
-      .o_refused_op        (o_cmd_refused_op),
-      .o_err_push          (err_cmd_push),
-      .o_err_info          (err_cmd_info),
-      .i_err_free          (!err_cmd_busy)
+      .o_derived           (tick_derived),
+      .o_fresh             (tick_fresh),
+      .o_member            (o_active),
+      .o_write             (tick_write),
+      .o_write_index       (tick_write_index),
+      .o_write_tick        (tick_write_data)
   );
-
-  assign do_index   = do_channel[INDEX_W-1:0];
-  assign join_index = join_channel[INDEX_W-1:0];
 
   // ===========================================================================
   // Next block write
@@ -451,6 +482,39 @@ module dgn_sched
       .i_wdata(cmd_cfg_wdata),
       .o_rdata(cfg_rdata)
   );
+
+  // A derived tick is held here until the channel's next dispatch, and a
+  // READBACK or NCO_WRITE in between reads it in place of the context's.
+  logic cmd_fresh_r;
+
+  dgn_ram_1r1w #(
+      .DEPTH(CHANNELS),
+      .WIDTH($bits(tick_slot_t))
+  ) u_tick_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (tick_write),
+      .i_wr_addr(tick_write_index),
+      .i_wr_data(tick_write_data),
+      .i_rd_en  (read_valid || cmd_ctx_gnt),
+      .i_rd_addr(read_valid ? read_index : do_index),
+      .o_rd_data(tick_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_fresh_r <= 1'b0;
+    end else if (cmd_ctx_gnt) begin
+      cmd_fresh_r <= tick_fresh[do_index];
+    end
+  end
+
+  always_comb begin
+    cmd_ctx_rdata = ctx_rdata;
+    if (cmd_fresh_r) begin
+      cmd_ctx_rdata.arch.next_tick_sidx = tick_rdata.sidx;
+      cmd_ctx_rdata.arch.next_tick_num  = tick_rdata.num;
+    end
+  end
 
   rates_t upd_rates;
 
@@ -677,8 +741,6 @@ module dgn_sched
   // ===========================================================================
   // Status outputs
   // ===========================================================================
-  // The time base counts a channel in START as active from its tick read.
-  assign o_active    = active_r | (start_join ? CHANNELS'(1) << join_index : '0);
   assign o_ch_stream = stream_r;
 
   always_comb begin
@@ -690,11 +752,6 @@ module dgn_sched
       o_ch_status[c].gen        = gen_r[c];
     end
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // stream state reaches the scheduler through W alone
-  logic unused_running;
-  assign unused_running = ^i_stream_running;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   // ===========================================================================
@@ -753,16 +810,15 @@ module dgn_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wb_commit && do_start))
   else $error("dgn_sched: START and write-back commit in one clock");
 
-  a_join_inactive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_join |-> !active_r[join_index])
-  else $error("dgn_sched: START joined the tick set of an active channel");
-
-  a_join_until_active :
+  a_dispatch_derived :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_join && do_start |=> active_r[$past(
-      do_index
-  )])
-  else $error("dgn_sched: channel out of the tick set between its START and activation");
+      fire_dispatch |-> tick_derived[check_index])
+  else $error("dgn_sched: dispatch of a channel whose next tick is not derived");
+
+  a_tick_ram_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tick_write && read_valid |-> tick_write_index != read_index)
+  else $error("dgn_sched: tick slot written and read for one channel in one clock");
 
   a_wb_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

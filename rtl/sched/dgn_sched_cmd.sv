@@ -31,14 +31,8 @@ module dgn_sched_cmd
     input stream_t  [CHANNELS-1:0] i_ch_stream,
     input lengths_t [CHANNELS-1:0] i_lengths,
 
-    // Streams and time base
-    input blk_t  [STREAMS-1:0]      i_wblock,
-    input sidx_t [STREAMS-1:0]      i_stream_start_index,
-    input logic  [STREAMS-1:0][1:0] i_stream_decim,
-    input sidx_t                    i_next_tick_index,
-    input logic  [       15:0]      i_next_tick_num,
-    input logic                     i_tick_enable,
-    input logic  [       31:0]      i_tick_period,
+    // Stream write blocks
+    input blk_t [STREAMS-1:0] i_wblock,
 
     // Context RAM port
     output logic o_ctx_req,
@@ -62,8 +56,6 @@ module dgn_sched_cmd
     output blk_t    o_start_block,
     output logic    o_start_hold,
     output stream_t o_start_stream,
-    output logic    o_start_join,
-    output ch_t     o_join_channel,
 
     // Broadcast, readback and refusal
     output logic                   o_chctl_valid,
@@ -86,7 +78,7 @@ module dgn_sched_cmd
     ST_CHECK,
     ST_WAIT,
     ST_START_BLOCK,
-    ST_START_TICK,
+    ST_START_HOLD,
     ST_CTX_WRITE,
     ST_CTX_READ,
     ST_CTX_DATA,
@@ -190,8 +182,8 @@ module dgn_sched_cmd
           end
         end
       end
-      ST_START_BLOCK: state_nxt = ST_START_TICK;
-      ST_START_TICK:  state_nxt = ST_CTX_WRITE;
+      ST_START_BLOCK: state_nxt = ST_START_HOLD;
+      ST_START_HOLD:  state_nxt = ST_CTX_WRITE;
       ST_CTX_WRITE: begin
         if (i_ctx_gnt) begin
           state_nxt = ST_CHCTL;
@@ -240,91 +232,35 @@ module dgn_sched_cmd
   // ---------------------------------------------------------------------------
   // START values
   // ---------------------------------------------------------------------------
-  // The start block is the block nearest W with the given low 32 bits. A tick
-  // before the stream start index is skipped, and at most one can be, because
-  // the tick period is far longer than the wait for a stream start.
-  blk_t         wblock;
-  blk_t         start_block_r;
-  logic         tick_on_r;
-  sidx_t        tick_index_r;
-  logic  [15:0] tick_num_r;
-  sidx_t        tick_sidx_r;
-  sidx_t        start_index;
-  logic  [ 1:0] decim;
-  logic  [31:0] block_offset;
-  logic         tick_skip;
+  // The start block is the block nearest W with the given low 32 bits. The
+  // release point is held at it for one clock before the context write.
+  blk_t        wblock;
+  blk_t        start_block_r;
+  logic [31:0] block_offset;
 
   always_comb begin
-    wblock      = '0;
-    start_index = '0;
-    decim       = '0;
+    wblock = '0;
     for (int s = 0; s < STREAMS; s++) begin
       if (32'(stream) == s) begin
-        wblock      = i_wblock[s];
-        start_index = i_stream_start_index[s];
-        decim       = i_stream_decim[s];
+        wblock = i_wblock[s];
       end
     end
   end
 
   assign block_offset = i_cmd.shadow[SH_START_BLOCK] - wblock[31:0];
-  assign tick_skip    = i_next_tick_index < start_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_block_r <= '0;
-      tick_on_r     <= 1'b0;
-      tick_index_r  <= '0;
-      tick_num_r    <= '0;
-      tick_sidx_r   <= '0;
-    end else begin
-      if (state_r == ST_START_BLOCK) begin
-        start_block_r <= i_cmd.start_at_block ?
-            wblock + {{(BLK_W - 32) {block_offset[31]}}, block_offset} : wblock;
-        tick_on_r <= i_tick_enable;
-        if (tick_skip) begin
-          tick_index_r <= i_next_tick_index + SIDX_W'(i_tick_period);
-          tick_num_r   <= i_next_tick_num + 16'd1;
-        end else begin
-          tick_index_r <= i_next_tick_index;
-          tick_num_r   <= i_next_tick_num;
-        end
-      end
-      if (state_r == ST_START_TICK) begin
-        tick_sidx_r <= tick_on_r ? (tick_index_r - start_index) >> decim : '1;
-        if (!tick_on_r) begin
-          tick_num_r <= '0;
-        end
-      end
+    end else if (state_r == ST_START_BLOCK) begin
+      start_block_r <= i_cmd.start_at_block ?
+          wblock + {{(BLK_W - 32) {block_offset[31]}}, block_offset} : wblock;
     end
   end
 
   assign o_start_block  = start_block_r;
-  assign o_start_hold   = (state_r == ST_START_TICK);
+  assign o_start_hold   = (state_r == ST_START_HOLD);
   assign o_start_stream = stream;
-
-  // Tick set membership before activation
-  // The time base takes a tick's set at its arrival, and the channel is active
-  // only after the context write. From the tick read on, the channel is put in
-  // the set of every tick that arrives. A skipped tick lies before the stream
-  // start, and the time base leaves the channel out of its set. The flag is
-  // registered, so it takes the enable a clock early for the tick read. A tick
-  // arriving then needs the enable in both clocks.
-  logic start_join_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_join_r <= 1'b0;
-    end else begin
-      case (state_nxt)
-        ST_START_BLOCK, ST_START_TICK: start_join_r <= i_tick_enable;
-        ST_CTX_WRITE:                  start_join_r <= tick_on_r;
-        default:                       start_join_r <= 1'b0;
-      endcase
-    end
-  end
-
-  assign o_start_join = start_join_r;
 
   // ---------------------------------------------------------------------------
   // Context writes
@@ -344,8 +280,8 @@ module dgn_sched_cmd
     start_ctx.arch.integ_cnt[0] = i_cmd.shadow[SH_CODE_POS1][20:16];
     start_ctx.arch.integ_cnt[1] = i_cmd.shadow[SH_CODE_POS1][28:24];
     start_ctx.arch.next_block = start_block_r;
-    start_ctx.arch.next_tick_sidx = tick_sidx_r;
-    start_ctx.arch.next_tick_num = tick_num_r;
+    start_ctx.arch.next_tick_sidx = '1;
+    start_ctx.arch.next_tick_num = '0;
     start_ctx.arch.first_integ = 1'b1;
     start_ctx.arch.fresh = 1'b1;
     start_ctx.arch.start_state[0] = {
@@ -385,8 +321,7 @@ module dgn_sched_cmd
   // Channel, session and generation are registered on entry to the broadcast,
   // so the channel select stays off the output. START and NCO_WRITE change
   // the session and generation on that same edge, so the values after the
-  // command are formed here. The register holds while the broadcast waits,
-  // and it names the channel of a START to the time base.
+  // command are formed here. The register holds while the broadcast waits.
   ch_t      chctl_channel_r;
   session_t chctl_session_r;
   gen_t     chctl_gen_r;
@@ -402,8 +337,6 @@ module dgn_sched_cmd
       chctl_gen_r     <= i_gen[index] + GEN_W'(op == CMD_START || op == CMD_NCO_WRITE);
     end
   end
-
-  assign o_join_channel = chctl_channel_r;
 
   assign o_chctl_valid = (state_r == ST_CHCTL);
   assign o_chctl.op = op;
@@ -502,21 +435,6 @@ module dgn_sched_cmd
   a_check_for_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_CHECK |-> op == CMD_START)
   else $error("dgn_sched_cmd: a command other than START in the rate check");
-
-  a_join_in_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_start_join |-> op == CMD_START && !i_active[index])
-  else $error("dgn_sched_cmd: tick set joined outside a START or by an active channel");
-
-  a_join_channel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_start_join |-> o_join_channel == i_cmd.channel)
-  else $error("dgn_sched_cmd: tick set joined for a channel other than the head's");
-
-  a_join_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_start_join && !o_do_start && i_tick_enable |=> o_start_join || !i_tick_enable)
-  else $error("dgn_sched_cmd: channel left the tick set before it became active");
 
   a_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

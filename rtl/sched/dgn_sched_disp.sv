@@ -34,13 +34,15 @@ module dgn_sched_disp
     output blk_t               o_wblock,
 
     // Context, configuration and pending slot reads
-    output logic                       o_read_valid,
-    output logic    [INDEX_W-1:0]      o_read_index,
-    input  ctx_t                       i_ctx,
-    input  ch_cfg_t                    i_cfg,
-    input  rates_t                     i_rates,
-    input  logic    [       31:0]      i_tick_period,
-    input  logic    [STREAMS-1:0][1:0] i_stream_decim,
+    output logic                           o_read_valid,
+    output logic       [ INDEX_W-1:0]      o_read_index,
+    input  ctx_t                           i_ctx,
+    input  ch_cfg_t                        i_cfg,
+    input  rates_t                         i_rates,
+    input  logic       [CHANNELS-1:0]      i_tick_fresh,
+    input  tick_slot_t                     i_tick,
+    input  logic       [        31:0]      i_tick_period,
+    input  logic       [ STREAMS-1:0][1:0] i_stream_decim,
 
     // Lanes
     output logic      [LANES-1:0] o_disp_valid,
@@ -277,6 +279,7 @@ module dgn_sched_disp
   gen_t                  read_gen_r;
   logic                  read_slot_r;
   deltas_t               read_deltas_r;
+  logic                  read_fresh_r;
 
   logic                  form_valid_r;
   index_t                form_index_r;
@@ -287,6 +290,7 @@ module dgn_sched_disp
   gen_t                  form_gen_r;
   logic                  form_slot_r;
   deltas_t               form_deltas_r;
+  logic                  form_fresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,6 +303,7 @@ module dgn_sched_disp
       read_gen_r     <= '0;
       read_slot_r    <= 1'b0;
       read_deltas_r  <= '0;
+      read_fresh_r   <= 1'b0;
       form_valid_r   <= 1'b0;
       form_index_r   <= '0;
       form_lane_r    <= '0;
@@ -308,6 +313,7 @@ module dgn_sched_disp
       form_gen_r     <= '0;
       form_slot_r    <= 1'b0;
       form_deltas_r  <= '0;
+      form_fresh_r   <= 1'b0;
     end else begin
       read_valid_r   <= fire_dispatch;
       read_index_r   <= check_index_r;
@@ -318,6 +324,7 @@ module dgn_sched_disp
       read_gen_r     <= i_gen[check_index_r];
       read_slot_r    <= i_slot_valid[check_index_r];
       read_deltas_r  <= i_slot_deltas[check_index_r];
+      read_fresh_r   <= i_tick_fresh[check_index_r];
       form_valid_r   <= read_valid_r;
       form_index_r   <= read_index_r;
       form_lane_r    <= read_lane_r;
@@ -327,6 +334,7 @@ module dgn_sched_disp
       form_gen_r     <= read_gen_r;
       form_slot_r    <= read_slot_r;
       form_deltas_r  <= read_deltas_r;
+      form_fresh_r   <= read_fresh_r;
     end
   end
 
@@ -369,6 +377,10 @@ module dgn_sched_disp
           sec_add(i_ctx.arch.sec_idx[1], form_deltas_r.sec[1], i_cfg.comp[1].sec_len);
       formed.ctx.arch.integ_cnt[1] =
           integ_add(i_ctx.arch.integ_cnt[1], form_deltas_r.integ[1], i_cfg.data_integ);
+    end
+    if (form_fresh_r) begin
+      formed.ctx.arch.next_tick_sidx = i_tick.sidx;
+      formed.ctx.arch.next_tick_num  = i_tick.num;
     end
     formed.ctx.arch.next_block = form_block_r;
   end

@@ -49,6 +49,12 @@ package dgn_sched_pkg;
     logic [31:0] code_step;
   } rates_t;
 
+  // Next tick of a channel, held from its derivation to its next dispatch
+  typedef struct packed {
+    sidx_t       sidx;
+    logic [15:0] num;
+  } tick_slot_t;
+
   // Compact error record before formatting
   typedef struct packed {
     err_code_e code;

@@ -21,6 +21,7 @@ module tb_sched #(
   localparam longint PROMPT   = 80;   // clocks allowed for a command on an idle channel
   localparam longint LATENCY  = 4;    // dispatch decision to lane register
   localparam longint NEVER    = 64'h7fff_ffff_ffff_ffff;
+  localparam longint NO_TICK  = 64'h0000_ffff_ffff_ffff;  // next tick index of no tick
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -222,19 +223,18 @@ module tb_sched #(
   // Stale write-back requested for a channel's next finished block
   bit     stale_mark[CHANNELS];
 
-  // Tick arrivals placed around a START, with the channel's place in the set.
-  // The time base leaves out a channel whose stream starts after the tick.
+  // Tick arrivals placed around a derivation, with the channel's place in the
+  // set. The time base leaves out a channel whose stream starts after the tick.
   typedef struct {
     int          at;
+    sidx_t       index;
     logic [15:0] num;
     bit          member;
   } arrival_t;
 
-  // Next tick as START reads it
-  sidx_t       tick_hist_index;
-  logic [15:0] tick_hist_num;
-  sidx_t       read_tick_index;
-  logic [15:0] read_tick_num;
+  // Readback tick words taken as read rather than checked against the model
+  bit                rb_tick_capture;
+  logic [2:0][31:0]  rb_tick_words;
 
   // Commands
   cmd_t   cmd_q[$];
@@ -387,21 +387,31 @@ module tb_sched #(
     return w_now[stream];
   endfunction
 
-  // Context at START, from the command words
-  function automatic ctx_t start_ctx(input cmd_t c, input blk_t block);
-    ctx_t        x;
+  // Next tick of a channel of stream s at block b, derived from the time
+  // base's next tick as it stands. A start sample more than a period beyond
+  // it, ticks disabled or a stopped stream give the value of no tick.
+  function automatic logic [63:0] derive_tick(input int s, input blk_t block);
+    sidx_t       first;
     sidx_t       tick;
     logic [15:0] number;
-    sidx_t       n0;
-    int          s;
-    s      = int'(m_cfg[int'(c.channel)].stream);
-    n0     = stream_start[s];
-    tick   = read_tick_index;
-    number = read_tick_num;
-    if (tick < n0) begin
+    first  = stream_start[s] + (sidx_t'(block) << (10 + int'(stream_decim[s])));
+    tick   = tick_index;
+    number = tick_num;
+    if (!tick_enable || !stream_running[s] || tick + sidx_t'(tick_period) < first) begin
+      return {48'hffff_ffff_ffff, 16'd0};
+    end
+    if (tick < first) begin
       tick   = tick + sidx_t'(tick_period);
       number = number + 16'd1;
     end
+    return {(tick - stream_start[s]) >> stream_decim[s], number};
+  endfunction
+
+  // Context at START, from the command words
+  function automatic ctx_t start_ctx(input cmd_t c, input blk_t block);
+    ctx_t        x;
+    logic [63:0] tick;
+    tick = derive_tick(int'(m_cfg[int'(c.channel)].stream), block);
     x                     = '0;
     x.arch.carr_rate      = c.shadow[12];
     x.arch.carr_phase     = c.shadow[13];
@@ -413,8 +423,8 @@ module tb_sched #(
     x.arch.integ_cnt[0]   = c.shadow[17][20:16];
     x.arch.integ_cnt[1]   = c.shadow[17][28:24];
     x.arch.next_block     = block;
-    x.arch.next_tick_sidx = (tick - n0) >> stream_decim[s];
-    x.arch.next_tick_num  = number;
+    x.arch.next_tick_sidx = tick[63:16];
+    x.arch.next_tick_num  = tick[15:0];
     x.arch.first_integ    = 1'b1;
     x.arch.fresh          = 1'b1;
     x.arch.start_state[0] = {c.shadow[19][13:0], c.shadow[19][29:16]};
@@ -623,14 +633,6 @@ module tb_sched #(
   end
 
   task automatic monitor();
-    // START reads the next tick one clock before it holds the release point
-    if (dut.start_hold) begin
-      read_tick_index = tick_hist_index;
-      read_tick_num   = tick_hist_num;
-    end
-    tick_hist_index = tick_index;
-    tick_hist_num   = tick_num;
-
     // Loop results take effect one clock after they are taken
     foreach (upd_delay[0][i]) apply_result(upd_delay[0][i]);
     upd_delay[0] = upd_delay[1];
@@ -692,6 +694,10 @@ module tb_sched #(
         expect_words = expected_words(c);
         `CHK(rb_words[10] == expect_words[10] && rb_words[15] == '0,
              $sformatf("readback status word %h, expected %h", rb_words[10], expect_words[10]))
+        if (rb_tick_capture) begin
+          rb_tick_words = rb_words[14:12];
+          for (int i = 12; i < 15; i++) expect_words[i] = rb_words[i];
+        end
         if (m_started[c]) begin
           for (int i = 0; i < 16; i++) begin
             `CHK(rb_words[i] == expect_words[i],
@@ -1247,8 +1253,6 @@ module tb_sched #(
       stream_decim[t] <= 2'(t);
       stream_start[t] <= 48'h1_0000_0000 + 48'(t * 8);
     end
-    tick_index  <= 48'h1_2345_6788;
-    tick_num    <= 16'd77;
     tick_period <= 32'd524288;
     set_ring(0, 38'h02_0000_0010, 0, 1'b0);
     cycles(2);
@@ -1299,9 +1303,7 @@ module tb_sched #(
     push(make_cmd(CMD_CONFIGURE, 1, cfg_words(0), 1'b0));
     drain_commands(2000);
 
-    // A tick before the stream start is skipped
-    tick_index <= 48'h1_0000_0000 - 48'd8;
-    cycles(2);
+    // START ahead of W
     start_at(3, w_now[int'(m_cfg[3].stream)] + 38'd2);
     push(make_cmd(CMD_READBACK, 3, '0, 1'b0));
     drain_commands(2000);
@@ -1594,29 +1596,40 @@ module tb_sched #(
   // ---------------------------------------------------------------------------
   // Tick arrivals around START
   // ---------------------------------------------------------------------------
-  // A tick arrives at each clock from before START reads the next tick to after
-  // the channel is active. In the skip trials the next tick lies before the
-  // stream start, and in the catch-up trials the tick after it arrives in the
-  // next clock. In the loaded trials the lanes are held and let go near the
-  // context write, so dispatch reads delay the activation. Every arrival must
-  // hold the channel in its set exactly when the tick is the one START took or
-  // a later one.
+  // A tick arrives at each clock from before START takes effect to after its
+  // next tick is derived. In kind 0 the next tick lies at or after the start
+  // sample, in kind 1 just before it, and in kind 2 the tick after that one
+  // arrives in the next clock as well. In the loaded trials the lanes are held
+  // and let go near the context write, so dispatch reads delay it. Every
+  // arrival must hold the channel in its set exactly when its number is the
+  // derived one or later, and the derived tick must be the first at or after
+  // the start sample that had not arrived.
   task automatic start_tick_trial(input int c, input int kind, input int offset,
                                   input int release_offset, ref int covered[3][16],
                                   ref int longest);
     arrival_t    arrivals[$];
     int          clock;
-    int          read;
+    int          derived;
     int          activation;
     int          window;
     logic [15:0] taken;
+    logic [15:0] base_num;
+    sidx_t       base_index;
+    sidx_t       taken_index;
+    sidx_t       first;
     sidx_t       n0;
+    blk_t        block;
+    bit          left_out;
     int          s;
 
-    s  = int'(m_cfg[c].stream);
-    n0 = stream_start[s];
-    tick_num   <= ($urandom_range(0, 3) == 0) ? 16'hffff : 16'($urandom);
-    tick_index <= (kind == 0) ? n0 + sidx_t'(8 * rand_range(0, 4000)) : n0 - 48'd8;
+    s     = int'(m_cfg[c].stream);
+    n0    = stream_start[s];
+    block = w_now[s] + 38'd50;
+    first = n0 + (sidx_t'(block) << (10 + int'(stream_decim[s])));
+    base_num   = ($urandom_range(0, 3) == 0) ? 16'hffff : 16'($urandom);
+    base_index = (kind == 0) ? first + sidx_t'(8 * rand_range(0, 4000)) : first - 48'd8;
+    tick_num   <= base_num;
+    tick_index <= base_index;
     cycles(2);
     if (release_offset >= 0) begin
       for (int l = 0; l < LANES; l++) lane_block[l] = 1'b1;
@@ -1625,17 +1638,18 @@ module tb_sched #(
 
     // Clock n is the one that ends at the n-th edge after the START is queued
     clock      = 0;
-    read       = -1;
+    derived    = -1;
     activation = -1;
-    push(make_cmd(CMD_START, c, start_words(m_cfg[c], w_now[s] + 38'd50), 1'b1));
-    while (cmd_q.size() > 0 || clock < offset + 2) begin
+    push(make_cmd(CMD_START, c, start_words(m_cfg[c], block), 1'b1));
+    while (cmd_q.size() > 0 || derived < 0 || clock < offset + 2) begin
       @(posedge clk);
       clock++;
-      if (dut.start_hold && read < 0) read = clock - 1;
       if (ch_status[c].active && activation < 0) activation = clock;
+      if (dut.u_tick.commit && int'(dut.u_tick.s3_index_r) == c && derived < 0) derived = clock;
       if (clock == offset || (kind == 2 && clock == offset + 1)) begin
         arrival_t a;
         a.at       = clock;
+        a.index    = tick_index;
         a.num      = tick_num;
         a.member   = active[c] && tick_index >= n0;
         arrivals.push_back(a);
@@ -1649,24 +1663,32 @@ module tb_sched #(
     end
     for (int l = 0; l < LANES; l++) lane_block[l] = 1'b0;
 
-    // Readback compares the taken tick with the model's
+    rb_tick_capture = 1'b1;
     push(make_cmd(CMD_READBACK, c, '0, 1'b0));
     drain_commands(4000);
-    `CHK(read > 0 && activation > read, "START tick read and activation seen")
-    taken  = m_ctx[c].arch.next_tick_num;
-    window = activation - read;
+    rb_tick_capture = 1'b0;
+    `CHK(derived > 0 && activation > 0 && derived >= activation, "START and derivation seen")
+    taken       = rb_tick_words[2][15:0];
+    taken_index = base_index + sidx_t'(tick_period) * sidx_t'(16'(taken - base_num));
+    window      = derived - activation;
     if (window > longest) longest = window;
+    `CHK({rb_tick_words[1][15:0], rb_tick_words[0]} ==
+         (taken_index - n0) >> stream_decim[s], "derived tick index and number disagree")
+    left_out = 1'b0;
+    foreach (arrivals[i]) left_out |= arrivals[i].num == taken - 16'd1;
+    `CHK(taken_index >= first && (taken_index - sidx_t'(tick_period) < first || left_out),
+         $sformatf("tick %0d at %0d derived for a start sample at %0d", taken, taken_index, first))
     foreach (arrivals[i]) begin
       bit member;
       int rel;
       member = signed'(arrivals[i].num - taken) >= 0;
-      rel    = arrivals[i].at - read;
+      rel    = arrivals[i].at - derived;
       `CHK(arrivals[i].member == member,
-           $sformatf({"tick %0d arrived %0d clocks after the tick read of a START that took ",
-                      "tick %0d and was active %0d clocks after it, with the channel %s its set"},
+           $sformatf({"tick %0d arrived %0d clocks after the derivation of tick %0d, ",
+                      "%0d clocks after activation, with the channel %s its set"},
                      arrivals[i].num, rel, taken, window, arrivals[i].member ? "in" : "not in"))
-      if (rel >= 0 && rel < window && rel < 16) begin
-        covered[kind][4'(rel)]++;
+      if (rel >= -8 && rel < 8) begin
+        covered[kind][4'(rel+8)]++;
       end
     end
 
@@ -1687,17 +1709,19 @@ module tb_sched #(
     stream_start[0] <= 48'h0_0040_0000;
     stream_decim[0] <= 2'd1;
     tick_period     <= 32'd524288;
+    tick_index      <= 48'h0_0100_0000;
+    tick_enable     <= 1'b1;
     set_ring(0, 38'd400, 0, 1'b0);
     set_ring(bg, 38'd400, 0, 1'b0);
     for (int c = 0; c < 17; c++) configure(c, (c == 0) ? 0 : bg);
 
-    // Idle scheduler: the context write is granted at once
+    // Idle scheduler: the derivation follows START at once
     for (int kind = 0; kind < 3; kind++) begin
-      for (int offset = 0; offset < 12; offset++) begin
+      for (int offset = 0; offset < 16; offset++) begin
         start_tick_trial(0, kind, offset, -1, covered, longest);
       end
     end
-    `CHK(longest == 3, $sformatf("idle START took %0d clocks from tick read to activation", longest))
+    `CHK(longest == 3, $sformatf("idle START derived %0d clocks after activation", longest))
 
     // Loaded scheduler: dispatch reads hold the context write
     for (int c = 1; c < 17; c++) start_at(c, 38'd300);
@@ -1705,24 +1729,130 @@ module tb_sched #(
     cycles(2000);
     for (int kind = 0; kind < 3; kind++) begin
       for (int release_offset = 0; release_offset < 8; release_offset++) begin
-        for (int offset = 2; offset < 14; offset++) begin
+        for (int offset = 2; offset < 18; offset++) begin
           start_tick_trial(0, kind, offset, release_offset, covered, longest);
         end
       end
     end
 
     for (int kind = 0; kind < 3; kind++) begin
-      for (int r = 0; r < longest && r < 16; r++) begin
-        `CHK(covered[kind][r] > 0,
-             $sformatf("no arrival of kind %0d %0d clocks after the tick read", kind, r))
+      for (int r = -4; r < 2; r++) begin
+        `CHK(covered[kind][r+8] > 0,
+             $sformatf("no arrival of kind %0d %0d clocks after the derivation", kind, r))
       end
-      $display("start_tick kind %0d, arrivals by clocks after the tick read: %p", kind,
+      $display("start_tick kind %0d, arrivals by clocks after the derivation from -8: %p", kind,
                covered[kind]);
     end
-    $display("start_tick longest tick read to activation: %0d clocks", longest);
-    `CHK(longest > 3, "no START waited for its context write")
+    $display("start_tick longest activation to derivation: %0d clocks", longest);
+    `CHK(longest <= CHANNELS + 4, "derivation later than the specification's bound")
     for (int t = 0; t < STREAMS; t++) w_period[t] = 0;
     settle(50_000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Derivation of next ticks
+  // ---------------------------------------------------------------------------
+  // The expected ticks are the worked values of the time base section's rule,
+  // checked through readback and the set membership offered to the time base.
+  task automatic expect_tick(input int c, input longint sidx, input int num);
+    m_ctx[c].arch.next_tick_sidx = sidx_t'(sidx);
+    m_ctx[c].arch.next_tick_num  = 16'(num);
+    push(make_cmd(CMD_READBACK, c, '0, 1'b0));
+    drain_commands(2000);
+  endtask
+
+  task automatic tick_setup(input longint index, input bit running);
+    stream_start[0]   <= '0;
+    stream_decim[0]   <= '0;
+    stream_running[0] <= running;
+    tick_enable       <= 1'b1;
+    tick_index        <= sidx_t'(index);
+    tick_num          <= '0;
+    tick_period       <= 32'd524288;
+    set_ring(0, 38'd0, 0, 1'b0);
+    cycles(2);
+    for (int c = 0; c < 3; c++) configure(c, 0);
+  endtask
+
+  // A start block ahead of the next tick leaves that tick out, and one more
+  // than a period ahead waits for the ticks to come within a period.
+  task automatic test_tick_ahead();
+    tick_setup(3064, 1'b1);
+    push(make_cmd(CMD_START, 0, start_words(m_cfg[0], '0), 1'b0));
+    start_at(1, 38'd8);
+    start_at(2, 38'd600);
+    cycles(20);
+    `CHK(active[0] && !active[1] && !active[2], "set of tick 0 holds the channel started at W only")
+    expect_tick(0, 3064, 0);
+    expect_tick(1, 527352, 1);
+    expect_tick(2, NO_TICK, 0);
+    tick_index <= 48'd527352;
+    tick_num   <= 16'd1;
+    cycles(20);
+    `CHK(active[0] && active[1] && !active[2], "set of tick 1 without the channel at block 600")
+    expect_tick(2, 1051640, 2);
+    tick_index <= 48'd1051640;
+    tick_num   <= 16'd2;
+    cycles(4);
+    `CHK(active[0] && active[1] && active[2], "set of tick 2 holds every channel")
+  endtask
+
+  // START while the stream waits for its start index takes the n0 of the run
+  task automatic test_tick_stream_start();
+    tick_setup(7272, 1'b0);
+    start_at(0, 38'd0);
+    cycles(10);
+    expect_tick(0, NO_TICK, 0);
+    stream_start[0]   <= 48'd2280;
+    stream_running[0] <= 1'b1;
+    cycles(10);
+    `CHK(active[0], "channel in the set once the stream runs")
+    expect_tick(0, 4992, 0);
+  endtask
+
+  // Enabling ticks again derives every active channel's tick from the new
+  // sequence, also for a channel started while ticks were disabled
+  task automatic test_tick_enable();
+    tick_setup(12064, 1'b1);
+    start_at(0, 38'd0);
+    cycles(10);
+    expect_tick(0, 12064, 0);
+    tick_enable <= 1'b0;
+    tick_index  <= 48'd4064;
+    cycles(4);
+    start_at(1, 38'd0);
+    cycles(10);
+    expect_tick(1, NO_TICK, 0);
+    `CHK(active[0] && active[1], "channels stay in the sets while ticks are disabled")
+    tick_enable <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    `CHK(!active[0] && !active[1], "channels leave the sets when ticks are enabled")
+    cycles(10);
+    `CHK(active[0] && active[1], "channels join the sets of the new sequence")
+    expect_tick(0, 4064, 0);
+    expect_tick(1, 4064, 0);
+  endtask
+
+  // A stream enabled again derives its channels' ticks against the new n0
+  task automatic test_tick_restart();
+    tick_setup(20064, 1'b1);
+    set_ring(0, 38'd3, 0, 1'b0);
+    start_at(0, 38'd0);
+    wait_blocks(0, 3, 20_000);
+    wait_until_idle(0, 20_000);
+    expect_tick(0, 20064, 0);
+    stream_running[0] <= 1'b0;
+    cycles(10);
+    stream_start[0]   <= 48'd6776;
+    stream_running[0] <= 1'b1;
+    set_ring(0, 38'd0, 0, 1'b0);
+    @(posedge clk);
+    @(posedge clk);
+    `CHK(!active[0], "channel leaves the sets when its stream starts again")
+    cycles(10);
+    `CHK(active[0], "channel joins the sets of the new run")
+    expect_tick(0, 13288, 0);
   endtask
 
   // ===========================================================================
@@ -1794,8 +1924,9 @@ module tb_sched #(
     stream_decim   = '0;
     tick_index     = 48'd4096;
     tick_num       = '0;
-    tick_enable    = 1'b1;
+    tick_enable    = 1'b0;
     tick_period    = 32'd1048576;
+    rb_tick_capture = 1'b0;
     err_ready      = 1'b0;
     util_clear     = 1'b0;
     lane_busy      = '0;
@@ -1816,6 +1947,10 @@ module tb_sched #(
       "err_wait":    test_err_wait();
       "start_checks": test_start_checks();
       "start_tick":  test_start_tick();
+      "tick_ahead":  test_tick_ahead();
+      "tick_stream_start": test_tick_stream_start();
+      "tick_enable": test_tick_enable();
+      "tick_restart": test_tick_restart();
       "full_load":   test_full_load(span);
       default:       $fatal(1, "unknown test %s", name);
     endcase
