@@ -21,7 +21,7 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top dgn_sched_formal -G CHANNELS=8 -G STREAMS=1 dgn_pkg.sv dgn_ram_pkg.sv dgn_sched_pkg.sv dgn_ram_sp.sv dgn_ram_1r1w.sv dgn_rr_arb.sv dgn_sched_pick.sv dgn_sched_disp.sv dgn_sched_release.sv dgn_sched_cmd.sv dgn_sched_err.sv dgn_sched_util.sv dgn_sched.sv dgn_sched_check.sv dgn_sched_bind.sv dgn_sched_formal.sv
+read_slang -D SYNTHESIS -D FORMAL --top dgn_sched_formal -G CHANNELS=8 -G STREAMS=1 dgn_pkg.sv dgn_ram_pkg.sv dgn_sched_pkg.sv dgn_ram_sp.sv dgn_ram_1r1w.sv dgn_rr_arb.sv dgn_sched_pick.sv dgn_sched_disp.sv dgn_sched_release.sv dgn_sched_cmd.sv dgn_sched_tick.sv dgn_sched_err.sv dgn_sched_util.sv dgn_sched.sv dgn_sched_check.sv dgn_sched_bind.sv dgn_sched_formal.sv
 prep -top dgn_sched_formal
 memory_map
 opt -fast
@@ -37,6 +37,7 @@ rtl/sched/dgn_sched_pick.sv
 rtl/sched/dgn_sched_disp.sv
 rtl/sched/dgn_sched_release.sv
 rtl/sched/dgn_sched_cmd.sv
+rtl/sched/dgn_sched_tick.sv
 rtl/sched/dgn_sched_err.sv
 rtl/sched/dgn_sched_util.sv
 rtl/sched/dgn_sched.sv

@@ -194,7 +194,7 @@ void t_axil_order(Env& e) {
 }
 
 // =============================================================================
-// Fifth tick while four wait
+// Channel started with ticks disabled, six ticks after the enable
 // =============================================================================
 void t_tick5(Env& e) {
   Bench& b = e.b();
@@ -210,7 +210,8 @@ void t_tick5(Env& e) {
   e.feed(2048);
   e.quiesce();
 
-  // Started with ticks disabled, channel 3 owes every tick and never latches one
+  // Started with ticks disabled, channel 3 takes its next tick when ticks are
+  // enabled and latches every tick with channel 6
   align(owed.setup, src, 0, b.model.stream_start(0) + b.model.stream_wblock(0) * 1024, 0.05);
   start_sat(e, owed);
   const uint32_t period = 524288;
@@ -219,46 +220,32 @@ void t_tick5(Env& e) {
   align(latch.setup, src, 1, b.model.stream_start(0) + b.model.stream_wblock(0) * 1024, 0.05);
   start_sat(e, latch);
 
-  // Ticks 0 to 3 wait for channel 3
-  e.feed(phase + 4 * uint64_t(period) - 64 - b.pb_taken, Bench::PbMode::kFull, 8ull * 4 * period);
-  e.quiesce();
-  e.drain();
-  expect(e.marker_seen == 0, "a marker was written while channel 3 owed ticks 0 to 3");
-  expect(b.rd(kRegMarkedLo) == 0 && b.rd(kRegMarkedNum) == 0, "LAST_MARKED changed before any marker");
-
-  // Each later tick marks the oldest waiting one at once
-  for (unsigned k = 4; k <= 5; ++k) {
+  for (unsigned k = 0; k <= 5; ++k) {
     const uint64_t tk = phase + k * uint64_t(period);
-    const uint64_t old = phase + (k - 4) * uint64_t(period);
-    e.feed(tk + 1 - b.pb_taken, Bench::PbMode::kFull, 8ull * period);
-    const uint64_t arrived = b.cycle;
-    uint64_t marked_at = 0;
-    for (int poll = 0; poll < 100 && !marked_at; ++poll) {
-      if (b.rd(kRegMarkedLo) == uint32_t(old) && b.rd(kRegMarkedNum) == k - 4) marked_at = b.cycle;
-    }
-    expect(marked_at != 0, "tick " + std::to_string(k - 4) + " not marked after tick " + std::to_string(k) +
-                               " arrived with four waiting");
-    std::printf("tick %u marked within %llu clocks of tick %u\n", k - 4, (unsigned long long)(marked_at - arrived), k);
-    expect(read48(b, kRegMarkedLo) == old, "MARKED_HI of tick " + std::to_string(k - 4));
+    e.feed(tk + 16384 - b.pb_taken, Bench::PbMode::kFull, 8ull * period);
     e.quiesce();
     e.drain();
-    expect(e.marker_seen == k - 3, std::to_string(e.marker_seen) + " markers after tick " + std::to_string(k));
+    expect(e.marker_seen == k + 1, std::to_string(e.marker_seen) + " markers after tick " + std::to_string(k));
+    expect(read48(b, kRegMarkedLo) == tk && b.rd(kRegMarkedNum) == k,
+           "LAST_MARKED does not name tick " + std::to_string(k));
   }
 
-  // Independent of the model: the forced markers name channel 3 missing, channel 6 written
-  unsigned forced = 0;
+  // Independent of the model: every marker counts both records and names no
+  // channel missing or excluded
+  unsigned markers = 0;
   for (uint32_t p = 0; p < e.ci[0]; ++p) {
     const uint64_t a = e.ring_base[0] + 64ull * (p & ((1u << e.ring_log2[0]) - 1));
     const uint64_t w0 = b.axi.read64(a);
     if ((w0 & 0xff) != kRecMarker) continue;
     const unsigned written = unsigned((w0 >> 32) & 0xffff);
     const uint64_t missing = b.axi.read64(a + 16);
-    expect(written == 1 && missing == (1ull << 3) && b.axi.read64(a + 24) == 0 && b.axi.read64(a + 32) == 0,
-           "forced marker " + std::to_string(forced) + " counts " + std::to_string(written) + " records, missing " +
-               hex(missing));
-    ++forced;
+    const uint64_t excluded = b.axi.read64(a + 32);
+    expect(written == 2 && missing == 0 && b.axi.read64(a + 24) == 0 && excluded == 0 && b.axi.read64(a + 40) == 0,
+           "marker " + std::to_string(markers) + " counts " + std::to_string(written) + " records, missing " +
+               hex(missing) + ", excluded " + hex(excluded));
+    ++markers;
   }
-  expect(forced == 2, std::to_string(forced) + " markers in the ring");
+  expect(markers == 6, std::to_string(markers) + " markers in the ring");
   e.finish();
 }
 

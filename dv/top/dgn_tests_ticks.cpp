@@ -17,9 +17,10 @@ void expect_no_tick(Env& e, int ch) {
              hex(w[12]) + " number " + hex(w[14]) + ", expected all ones and zero");
 }
 
-// Channel 0 starts before ticks are ever enabled, channel 1 with ticks
-// enabled after tick 0 has arrived, and channel 2 after ticks are disabled
-// again, when the time base's next tick number is no longer zero.
+// Channel 0 starts before ticks are ever enabled, so it takes its next tick
+// when they are, and latches tick 0. Channel 1 starts with ticks enabled after
+// tick 0 has arrived, and channel 2 after ticks are disabled again, when the
+// time base's next tick number is no longer zero.
 void t_start_ticks_off(Env& e) {
   Bench& b = e.b();
   bringup(e);
@@ -52,14 +53,16 @@ void t_start_ticks_off(Env& e) {
   e.feed(4096);
   e.quiesce();
   start_sat(e, sats[1]);
+  e.quiesce();
   b.wr(kRegTbCtrl, 0);
   start_sat(e, sats[2]);
   e.feed(4096);
   e.quiesce();
-  expect_no_tick(e, 0);
   expect_no_tick(e, 2);
-  const auto w1 = e.readback(1);
-  expect(w1[14] == 1, "channel 1 started after tick 0 reads next tick number " + hex(w1[14]) + ", expected 1");
+  for (int k = 0; k < 2; ++k) {
+    const auto w1 = e.readback(k);
+    expect(w1[14] == 1, "channel " + std::to_string(k) + " reads next tick number " + hex(w1[14]) + ", expected 1");
+  }
   for (int k = 0; k < 3; ++k) {
     const auto r = e.readback(k);
     std::printf("channel %d next tick %04x_%08x number %u\n", k, r[13], r[12], r[14]);

@@ -167,8 +167,8 @@ module dgn_sched
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      ready[c] = active_r[c] && !in_flight_r[c] && !cmd_wait[c] && (owed_r[c] <= 0) &&
-                 tick_derived[c];
+      ready[c] = active_r[c] && !in_flight_r[c] && tick_derived[c] &&
+                 !cmd_wait[c] && (owed_r[c] <= 0);
     end
   end
 
