@@ -789,10 +789,10 @@ the start index of the stream's current run and ``T_b = n0 + b * 1024 *
 2^DECIM`` the input index of the first sample of block b. The next tick is the
 first tick k with ``T_k >= T_b`` that has not arrived when the tick is
 derived. Its stream sample index ``(T_k - n0) >> DECIM`` and its number k are
-held in the context and appear in readback words 12 to 14. While ticks are
-disabled or the stream is not running, the next tick has stream sample index
-all ones and number zero, and the channel latches no tick until its next
-tick is derived again. A channel started while its stream is disabled, or
+held in the context and appear in readback words 12 to 14. A derivation made
+while ticks are disabled or while the stream is not running gives stream
+sample index all ones and number zero, and the channel latches no tick until
+its next tick is derived again. A channel started while its stream is disabled, or
 enabled but short of its start index, is therefore derived again when the
 stream starts, with the n0 of that run.
 
@@ -800,10 +800,11 @@ A derivation waits while the channel is in flight and while ``T_b`` lies more
 than one tick period beyond the time base's next tick, and it is made within
 CHANNELS + 4 clocks after it stops waiting. Until then the channel is not
 dispatched and is in no tick's set, and a tick that arrives before the
-derivation is left out. A channel whose ``T_b`` lies more than CHANNELS + 4
-instants ahead of the input index when START takes effect therefore latches
-exactly the first tick at or after ``T_b``, and a channel started at W or
-behind it latches from the first tick that arrives after its derivation.
+derivation is left out. When START takes effect with ``T_b`` more than
+CHANNELS + 4 instants ahead of the input index and with the time base's next
+tick not behind the input index, the channel therefore latches exactly the
+first tick at or after ``T_b``. A channel started at W or behind it latches
+from the first tick that arrives after its derivation.
 
 START checks the code position against the channel's configuration and is
 refused, as given under commands, when any of the values in the table below

@@ -100,7 +100,7 @@ TOP_TESTS_LONG += acq_s5_live
 # for word against the model
 TOP_TESTS_LONG += accuracy
 # Runs whose checks need several ticks, which come at least 524,288 instants
-# apart: six for the tick queue of tick5, three in the pulses of blank, and
+# apart: six for the markers of tick5, three in the pulses of blank, and
 # five for the secondary sync of the BOC pair test pair_boc after its pull-in
 TOP_TESTS_LONG += tick5 blank pair_boc
 # A streamed search of 68 block durations at the live rate and its timing

@@ -182,20 +182,19 @@ module dgn_sched_tick
   // ===========================================================================
   // Commit
   // ===========================================================================
-  // The comparison takes the time base's next tick of this clock. A tick
-  // arriving in this clock sees the channel in its set exactly when it is the
-  // derived one, and a later tick is derived past the next arrival.
+  // The channel joins the sets from the clock after the commit. A tick that
+  // arrives in the commit clock is therefore left out, and the next tick
+  // number moving on by the following clock makes the derived tick the one
+  // after it.
   logic tick_on;
   logic behind;
   logic early;
   logic commit;
-  logic join_now;
 
-  assign tick_on  = i_tick_enable && s3_running_r;
-  assign behind   = i_next_tick_index < s3_first_r;
-  assign early    = !s3_early_r[SIDX_W] && (i_next_tick_index < s3_early_r[SIDX_W-1:0]);
-  assign commit   = s3_valid_r && !kill && i_active[s3_index_r] && !(tick_on && early);
-  assign join_now = commit && tick_on && !behind;
+  assign tick_on = i_tick_enable && s3_running_r;
+  assign behind  = i_next_tick_index < s3_first_r;
+  assign early   = !s3_early_r[SIDX_W] && (i_next_tick_index < s3_early_r[SIDX_W-1:0]);
+  assign commit  = s3_valid_r && !kill && i_active[s3_index_r] && !(tick_on && early);
 
   logic         s4_on_r;
   logic         s4_behind_r;
@@ -241,16 +240,18 @@ module dgn_sched_tick
   // Tick slot write
   // ===========================================================================
   tick_slot_t derived;
+  logic       advance;
   sidx_t      step;
 
-  assign step = s4_behind_r ? sidx_t'(s4_period_r) : '0;
+  assign advance = s4_behind_r || (i_next_tick_num != s4_num_r);
+  assign step    = advance ? sidx_t'(s4_period_r) : '0;
 
   always_comb begin
     derived.sidx = '1;
     derived.num  = '0;
     if (s4_on_r) begin
       derived.sidx = (s4_tick_r + step - s4_n0_r) >> s4_decim_r;
-      derived.num  = s4_num_r + 16'(s4_behind_r);
+      derived.num  = s4_num_r + 16'(advance);
     end
   end
 
@@ -329,9 +330,8 @@ module dgn_sched_tick
   end
 
   assign o_derived = joined_r & ~writing;
-  assign o_fresh = fresh_r;
-  assign o_member  = (i_active & joined_r & ~(skip_live ? skip_r : '0) & ~restarted) |
-                     (join_now ? CHANNELS'(1) << s3_index_r : '0);
+  assign o_fresh   = fresh_r;
+  assign o_member  = i_active & joined_r & ~(skip_live ? skip_r : '0) & ~restarted;
 
 `ifndef SYNTHESIS
   // ===========================================================================
