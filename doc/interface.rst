@@ -792,18 +792,19 @@ derived. Its stream sample index ``(T_k - n0) >> DECIM`` and its number k are
 held in the context and appear in readback words 12 to 14. A derivation made
 while ticks are disabled or while the stream is not running gives stream
 sample index all ones and number zero, and the channel latches no tick until
-its next tick is derived again. A channel started while its stream is disabled, or
-enabled but short of its start index, is therefore derived again when the
-stream starts, with the n0 of that run.
+its next tick is derived again. A channel started while its stream is
+disabled, or enabled but short of its start index, is therefore derived again
+when the stream starts, with the n0 of that run.
 
 A derivation waits while the channel is in flight and while ``T_b`` lies more
 than one tick period beyond the time base's next tick, and it is made within
 CHANNELS + 4 clocks after it stops waiting. Until then the channel is not
 dispatched and is in no tick's set, and a tick that arrives before the
-derivation is left out. When START takes effect with ``T_b`` more than
-CHANNELS + 4 instants ahead of the input index and with the time base's next
-tick not behind the input index, the channel therefore latches exactly the
-first tick at or after ``T_b``. A channel started at W or behind it latches
+derivation, or in its clock, is left out. When START takes effect with
+``T_b`` more than CHANNELS + 4 instants ahead of the input index and with the
+time base's next tick not behind the input index, the channel therefore
+latches exactly the first tick at or after ``T_b``. A channel started at W or
+behind it latches
 from the first tick that arrives after its derivation.
 
 START checks the code position against the channel's configuration and is
@@ -1043,8 +1044,8 @@ A tick latch whose tick is not yet marked is always written, and it takes the
 channel out of the marker's missing and excluded masks. A tick latch of a
 tick already marked is dropped, with no record and no count. For a channel of
 the tick's set this happens only after a fifth arrival or an enable has marked
-the tick, and that marker names the channel in its missing mask. The record path must
-not be held off for a whole tick period.
+the tick, and that marker names the channel in its missing mask. The record
+path must not be held off for a whole tick period.
 
 1PPS
 ----
