@@ -804,8 +804,7 @@ derivation, or in its clock, is left out. When START takes effect with
 ``T_b`` more than CHANNELS + 4 instants ahead of the input index and with the
 time base's next tick not behind the input index, the channel therefore
 latches exactly the first tick at or after ``T_b``. A channel started at W or
-behind it latches
-from the first tick that arrives after its derivation.
+behind it latches from the first tick that arrives after its derivation.
 
 START checks the code position against the channel's configuration and is
 refused, as given under commands, when any of the values in the table below
