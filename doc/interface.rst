@@ -789,7 +789,8 @@ the start index of the stream's current run and ``T_b = n0 + b * 1024 *
 2^DECIM`` the input index of the first sample of block b. The next tick is the
 first tick k with ``T_k >= T_b`` that has not arrived when the tick is
 derived. Its stream sample index ``(T_k - n0) >> DECIM`` and its number k are
-held in the context and appear in readback words 12 to 14. A derivation made
+held in the context and appear in readback words 12 to 14, which read all
+ones and zero before the first derivation after START. A derivation made
 while ticks are disabled or while the stream is not running gives stream
 sample index all ones and number zero, and the channel latches no tick until
 its next tick is derived again. A channel started while its stream is
