@@ -70,6 +70,7 @@ void Model::reset() {
   codemem_low_ = 0;
   tick_en_ = false;
   tick_period_ = 0;
+  tick_step_ = 0;
   tick_phase_ = 0;
   tick_next_ = 0;
   tick_next_num_ = 0;
@@ -156,11 +157,23 @@ void Model::reg_write(uint32_t addr, uint32_t data) {
     case kRegTbCtrl: {
       const bool en = data & 1;
       if (en && !tick_en_) {
+        // Ticks still waiting are marked at once
+        for (auto& w : waits_) {
+          for (int m : w.set) {
+            if (!w.latched[m]) w.missing[m] = true;
+          }
+          w.set.clear();
+        }
+        retire_markers();
+        tick_step_ = tick_period_;
         tick_next_ = tick_phase_;
         tick_next_num_ = 0;
         marked_valid_ = false;
       }
-      tick_en_ = en;
+      if (en != tick_en_) {
+        tick_en_ = en;
+        for (int c = 0; c < p_.channels; ++c) derive_tick(c);
+      }
       break;
     }
     case kRegTickPer:
@@ -200,7 +213,10 @@ void Model::stream_ctrl_write(int s, uint32_t data) {
     st.pending = false;
     // Channels of the stream leave ticks at or beyond the first incomplete block
     for (int c = 0; c < p_.channels; ++c) {
-      if (ch_[c].active && ch_[c].cfg.stream == unsigned(s)) tick_leave(c, true);
+      if (ch_[c].active && ch_[c].cfg.stream == unsigned(s)) {
+        tick_leave(c, true);
+        derive_tick(c);
+      }
     }
   }
 }
@@ -211,7 +227,7 @@ void Model::instant(const Sample* raw) {
   // Tick arrival comes first so START before this instant already sees it.
   // A tick arrives at the first instant at or beyond its index, so ticks
   // behind the index at enable all arrive with the next instant.
-  while (tick_en_ && tick_period_ && n >= tick_next_) tick_arrival();
+  while (tick_en_ && tick_step_ && n >= tick_next_) tick_arrival();
 
   for (int s = 0; s < p_.streams; ++s) {
     Stream& st = st_[s];
@@ -251,6 +267,13 @@ void Model::stream_datapath(int s, uint64_t k, Sample raw) {
     st.acc_i = st.acc_q = st.acc_n = 0;
     st.produced = 0;
     st.samples.clear();
+    // Channels of the stream take their next ticks from this run
+    for (int c = 0; c < p_.channels; ++c) {
+      if (ch_[c].active && ch_[c].cfg.stream == unsigned(s)) {
+        tick_leave(c, false);
+        derive_tick(c);
+      }
+    }
   }
   if (blanked) {
     ++st.blank_count;
@@ -483,21 +506,7 @@ void Model::command(uint32_t data) {
       x.integ_cnt[1] = (shadow_[17] >> 24) & 31;
       x.next_block = b;
       x.noise = 0x4000 | uint32_t(chn);
-      // First tick not yet arrived, skipping ticks before the stream start
-      x.tick_valid = tick_en_ && tick_period_ != 0;
-      if (x.tick_valid) {
-        uint64_t t = tick_next_;
-        uint16_t num = tick_next_num_;
-        while (t < st.n0) {
-          t += tick_period_;
-          ++num;
-        }
-        x.next_tick_sidx = (t - st.n0) >> st.decim;
-        x.next_tick_num = num;
-      } else if (!tick_en_) {
-        x.next_tick_sidx = kSidxMask;
-        x.next_tick_num = 0;
-      }
+      derive_tick(chn);
       c.start_sidx = uint64_t(b) * kBlockSamples;
       c.start_phase = x.carr_phase;
       c.start_chip = x.chip_idx;
@@ -696,7 +705,7 @@ void Model::run_block(int chn) {
       ev.sidx = sidx;
       ev.tick_num = x.next_tick_num;
       emit(c, chn, ev);
-      x.next_tick_sidx = (x.next_tick_sidx + (uint64_t(tick_period_) >> st.decim)) & kSidxMask;
+      x.next_tick_sidx = (x.next_tick_sidx + (uint64_t(tick_step_) >> st.decim)) & kSidxMask;
       x.next_tick_num++;
     }
 
@@ -826,7 +835,8 @@ void Model::emit(Chan& c, int chn, Event& ev) {
 // =============================================================================
 void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
   const Chan& c = ch_[chn];
-  const Stream& st = st_[c.cfg.stream];
+  const ChanCfg& cfg = c.cfg;
+  const Stream& st = st_[cfg.stream];
   const uint64_t tidx = (st.n0 + (ev.sidx << st.decim)) & kSidxMask;
 
   // A latch of a tick already marked is dropped, with no record and no count
@@ -834,6 +844,19 @@ void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
     bool waiting = false;
     for (const auto& w : waits_) waiting |= w.index == tidx;
     if (!waiting) return;
+  }
+
+  // Indices with the correction the lock unit applies to the latch
+  uint32_t sec[2] = {ev.sec_idx[0], ev.sec_idx[1]};
+  uint32_t integ[2] = {ev.integ_cnt[0], ev.integ_cnt[1]};
+  if (ls.index_fix) {
+    const uint32_t d = ls.index_delta;
+    sec[0] = (sec[0] + d) % cfg.comp[0].sec_len;
+    integ[0] = (integ[0] + d % cfg.integ) % cfg.integ;
+    if (cfg.pair) {
+      sec[1] = (sec[1] + d % cfg.comp[1].sec_len) % cfg.comp[1].sec_len;
+      integ[1] = (integ[1] + d % cfg.data_integ) % cfg.data_integ;
+    }
   }
 
   Record r;
@@ -846,8 +869,8 @@ void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
   r.w[2] = ev.carr_phase | (uint64_t(ev.carr_cycles) << 32);
   r.w[3] = ev.carr_rate | (uint64_t(ev.code_rate) << 32);
   r.w[4] = ev.code_frac | (uint64_t(ev.chip_idx) << 32);
-  r.w[5] = ev.sec_idx[0] | (uint64_t(ev.sec_idx[1]) << 16) | (uint64_t(ev.integ_cnt[0]) << 32) |
-           (uint64_t(ev.integ_cnt[1]) << 40) | (uint64_t(ls.pli) << 48);
+  r.w[5] = sec[0] | (uint64_t(sec[1]) << 16) | (uint64_t(integ[0]) << 32) | (uint64_t(integ[1]) << 40) |
+           (uint64_t(ls.pli) << 48);
   r.w[6] = ev.epoch_cnt;
   r.w[7] = ev.sidx & kSidxMask;
   meas[chn].push_back(r);
@@ -866,6 +889,29 @@ void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
   }
 }
 
+// The first tick at or after the channel's next block that has not arrived,
+// or none while ticks are disabled or the stream is not running
+void Model::derive_tick(int chn) {
+  Chan& c = ch_[chn];
+  Ctx& x = c.ctx;
+  const Stream& st = st_[c.cfg.stream];
+  x.tick_valid = false;
+  x.next_tick_sidx = kSidxMask;
+  x.next_tick_num = 0;
+  if (!c.active || !tick_en_ || tick_step_ == 0 || !st.enabled || !st.started) return;
+  const int64_t first = int64_t(st.n0) + (x.next_block * kBlockSamples) * (int64_t(1) << st.decim);
+  uint64_t t = tick_next_;
+  uint16_t num = tick_next_num_;
+  if (first > int64_t(t)) {
+    const uint64_t k = (uint64_t(first) - t + tick_step_ - 1) / tick_step_;
+    t += k * tick_step_;
+    num = uint16_t(num + k);
+  }
+  x.tick_valid = true;
+  x.next_tick_sidx = ((t - st.n0) >> st.decim) & kSidxMask;
+  x.next_tick_num = num;
+}
+
 void Model::tick_arrival() {
   TickWait w;
   w.index = tick_next_;
@@ -873,10 +919,14 @@ void Model::tick_arrival() {
   w.latched.assign(p_.channels, false);
   w.missing.assign(p_.channels, false);
   w.excluded.assign(p_.channels, false);
+  // Channels whose lanes will latch the tick
   for (int c = 0; c < p_.channels; ++c) {
-    if (ch_[c].active && st_[ch_[c].cfg.stream].enabled) w.set.push_back(c);
+    const Chan& ch = ch_[c];
+    const Stream& st = st_[ch.cfg.stream];
+    if (!ch.active || !ch.ctx.tick_valid || !st.started || st.n0 > w.index) continue;
+    if (st.n0 + (ch.ctx.next_tick_sidx << st.decim) <= w.index) w.set.push_back(c);
   }
-  tick_next_ += tick_period_;
+  tick_next_ += tick_step_;
   tick_next_num_++;
   // A fifth waiting tick forces the oldest out with its missing channels
   if (waits_.size() == 4) {

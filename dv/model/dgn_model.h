@@ -112,6 +112,8 @@ struct LockState {
   bool     sync_valid = false;
   bool     lol = false;                // loss of lock declared in this session
   bool     lol_new = false;            // this dump declared it
+  bool     index_fix = false;          // tick latch: indices still owe index_delta
+  uint16_t index_delta = 0;
 };
 
 struct LoopResult {
@@ -238,7 +240,7 @@ class Model {
   uint32_t channel_start_chip(int c) const { return ch_[c].start_chip; }
   uint32_t channel_start_frac(int c) const { return ch_[c].start_frac; }
   unsigned stream_decim(int s) const { return st_[s].decim; }
-  uint32_t tick_period() const { return tick_period_; }
+  uint32_t tick_period() const { return tick_step_; }
 
   // Pulse blanking and bit histograms
   struct Hist {
@@ -385,6 +387,7 @@ class Model {
   int  ring_idle_read(const IdleRead& rd) const;
 
   // Time base
+  void derive_tick(int ch);
   void tick_arrival();
   void tick_leave(int ch, bool excluded);
   void retire_markers();
@@ -398,7 +401,8 @@ class Model {
   uint32_t codemem_low_ = 0;
 
   bool     tick_en_ = false;
-  uint32_t tick_period_ = 0;
+  uint32_t tick_period_ = 0;           // TICK_PERIOD as written
+  uint32_t tick_step_ = 0;             // and as taken at the enable
   uint64_t tick_phase_ = 0;
   uint64_t tick_next_ = 0;             // input index of the next tick to arrive
   uint16_t tick_next_num_ = 0;
