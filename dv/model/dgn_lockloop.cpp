@@ -192,6 +192,14 @@ LockState SpecLock::event(const Event& ev, const ChanCfg&, std::vector<Record>& 
   if (ev.kind == kEvTick) {
     LockState s = state_of(c);
     c.slip = false;
+    // A latch processed before the correction reached the context: in the
+    // block of the dump that carried it, or of a generation that dropped it
+    const bool same_block = (ev.sidx >> 10) == c.carry_block;
+    const bool dropped = c.pend_valid && ev.gen != c.pend_gen;
+    if (c.carry_valid && (same_block || dropped)) {
+      s.index_fix = true;
+      s.index_delta = uint16_t(c.carry_delta);
+    }
     return s;
   }
   if (ev.kind == kEvDataDump) {
@@ -377,6 +385,12 @@ LockState SpecLock::event(const Event& ev, const ChanCfg&, std::vector<Record>& 
       delta = 0;
       ++lol_declared;
     }
+  }
+
+  if (declared || carried) {
+    c.carry_valid = true;
+    c.carry_delta = delta;
+    c.carry_block = (ev.sidx - 1) >> 10;
   }
 
   LockState out = state_of(c);

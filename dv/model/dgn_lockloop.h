@@ -57,6 +57,10 @@ class SpecLock : public LockModel {
     bool     pend_valid = false;
     uint8_t  pend_gen = 0;
     uint32_t pend_delta = 0;
+    // Last correction a dump carried, for the indices of later tick latches
+    bool     carry_valid = false;
+    uint32_t carry_delta = 0;
+    uint64_t carry_block = 0;
     std::vector<uint8_t> sg;        // secondary window signs
     std::vector<unsigned> st;       // and their local indices
     // Symbol buffer
