@@ -325,6 +325,17 @@ void Env::check_record(int ring, const Record& r) {
     compare(m.symbols, "symbol");
     return;
   }
+  // Tick numbers start at zero again when ticks are enabled again, which a
+  // marked number with another input index shows
+  if (type == kRecMeas || type == kRecMarker) {
+    const uint16_t num = uint16_t(r.w[0] >> 48);
+    auto ti = tick_index_.find(num);
+    if (ti != tick_index_.end() && ti->second != (r.w[1] & kSidxMask) && marked_.count(num)) {
+      tick_index_.clear();
+      tick_count_.clear();
+      marked_.clear();
+    }
+  }
   switch (type) {
     case kRecMeas: {
       ++meas_seen;
@@ -351,6 +362,7 @@ void Env::check_record(int ring, const Record& r) {
         mismatch("marker of tick " + std::to_string(num) + " names input index " + hex(r.w[1]) +
                  " but its records name " + hex(ti->second));
       }
+      tick_index_.emplace(num, r.w[1] & kSidxMask);
       marked_.insert(num);
       if ((r.w[0] >> 8) & 0xffff) {
         std::printf("NOTE marker word 0 bits 23:8 are %s (channel and session of a marker are not defined)\n",

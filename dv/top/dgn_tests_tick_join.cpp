@@ -242,6 +242,58 @@ void t_tick_reenable(Env& e) {
   conclude(e, t);
 }
 
+// Tick 0 of the first sequence arrives at 3,040 while the block that holds
+// it is incomplete, and ticks are disabled before the channel latches it. The
+// enable marks it at once with the channel missing, and the channel latches
+// tick 0 of the new sequence.
+void t_tick_enable_waiting(Env& e) {
+  Bench& b = e.b();
+  bringup(e);
+  SignalSource src(b.params, 641, 2.0);
+  src.set_sample_rate(kFs);
+  b.source = &src;
+  Sat s = tick_sat(0, 30, 1700.0, 45.0);
+  src.add(s.sig);
+
+  const uint64_t old_tick = 3040;
+  e.ticks(old_tick, kPeriod);
+  e.stream_enable(0);
+  e.feed(2048);
+  e.quiesce();
+  align(s.setup, src, 0, b.model.stream_wblock(0) * 1024, 0.05);
+  start_sat(e, s);
+  e.feed(3048 - b.pb_taken);
+  e.quiesce();
+  expect(b.model.stream_wblock(0) == 2, "stimulus: block 2, which holds the first tick 0, must be incomplete");
+  b.wr(kRegTbCtrl, 0);
+  e.drain();
+  Tally t;
+  t.check(e.marker_seen == 0, "marker written while tick 0 waited for the channel");
+
+  const uint64_t t0 = 4064;
+  e.ticks(t0, kPeriod);
+  e.quiesce();
+  e.drain();
+  auto recs = ring_records(e, 0);
+  expect_no_latch(t, recs, 0, 0);
+  expect_marker(t, recs, 0, old_tick, 0, 1);
+  e.feed(7200 - b.pb_taken);
+  e.quiesce();
+  e.drain();
+  recs = ring_records(e, 0);
+  expect_latch(t, recs, 0, 0, t0, t0);
+  t.check(e.marker_seen == 2, std::to_string(e.marker_seen) + " markers, expected those of both ticks 0");
+  if (!recs.empty() && recs.back().type() == kRecMarker) {
+    const Record& m = recs.back();
+    t.check((m.w[1] & kSidxMask) == t0 && ((m.w[0] >> 32) & 0xffff) == 1 && m.w[2] == 0,
+            "last marker is not that of the new tick 0 with the channel's record");
+  } else {
+    t.check(false, "no marker after the record of the new tick 0");
+  }
+  expect_next_tick(t, e, 0, t0 + kPeriod, 1);
+  conclude(e, t);
+}
+
 // Channel 0 starts while ticks are disabled and channel 1 after they are
 // enabled. Both latch tick 0 at 4,064.
 void t_tick_enable_late(Env& e) {
@@ -481,6 +533,7 @@ struct Register {
     extra_tests()["tick_start_block"] = {t_tick_start_block, 1000000};
     extra_tests()["tick_start_before_n0"] = {t_tick_start_before_n0, 1000000};
     extra_tests()["tick_reenable"] = {t_tick_reenable, 1000000};
+    extra_tests()["tick_enable_waiting"] = {t_tick_enable_waiting, 1000000};
     extra_tests()["tick_enable_late"] = {t_tick_enable_late, 1000000};
     extra_tests()["tick_period_write"] = {t_tick_period_write, 3000000};
     extra_tests()["tick_stream_restart"] = {t_tick_stream_restart, 1000000};

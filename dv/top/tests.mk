@@ -77,7 +77,7 @@ TOP_TESTS := regs gps_l1 multi tick_all epoch_swap nco_write abort_dma \
 TOP_TESTS += pps_playback start_ticks_off
 # Next tick of a channel at START, at tick enable, at a period write and at a
 # stream's second run, and the secondary index of measurement records
-TOP_TESTS += tick_start_block tick_start_before_n0 tick_reenable tick_enable_late \
+TOP_TESTS += tick_start_block tick_start_before_n0 tick_reenable tick_enable_waiting tick_enable_late \
              tick_period_write tick_stream_restart tick_sec_sync
 TOP_TESTS += acq_rate acq_gps acq_codes acq_half acq_handover acq_s5 acq_track acq_dma acq_errors \
              acq_resets acq_regs acq_r3 acq_r4 acq_evict acq_overrun acq_dwell_streamed
