@@ -169,11 +169,10 @@ void Model::reg_write(uint32_t addr, uint32_t data) {
         tick_next_ = tick_phase_;
         tick_next_num_ = 0;
         marked_valid_ = false;
-      }
-      if (en != tick_en_) {
-        tick_en_ = en;
+        tick_en_ = true;
         for (int c = 0; c < p_.channels; ++c) derive_tick(c);
       }
+      tick_en_ = en;
       break;
     }
     case kRegTickPer:
@@ -213,10 +212,7 @@ void Model::stream_ctrl_write(int s, uint32_t data) {
     st.pending = false;
     // Channels of the stream leave ticks at or beyond the first incomplete block
     for (int c = 0; c < p_.channels; ++c) {
-      if (ch_[c].active && ch_[c].cfg.stream == unsigned(s)) {
-        tick_leave(c, true);
-        derive_tick(c);
-      }
+      if (ch_[c].active && ch_[c].cfg.stream == unsigned(s)) tick_leave(c, true);
     }
   }
 }
@@ -890,7 +886,8 @@ void Model::tick_record(int chn, const Event& ev, const LockState& ls) {
 }
 
 // The first tick at or after the channel's next block that has not arrived,
-// or none while ticks are disabled or the stream is not running
+// or none when ticks are disabled or the stream is not running. Disabling
+// ticks or the stream keeps the next tick as it is.
 void Model::derive_tick(int chn) {
   Chan& c = ch_[chn];
   Ctx& x = c.ctx;

@@ -408,7 +408,7 @@ void t_tick_stream_restart(Env& e) {
   e.stream_disable(0);
   e.feed(6770 - b.pb_taken);
   e.quiesce();
-  expect_next_tick(t, e, 0, kSidxMask, 0);
+  expect_next_tick(t, e, 0, t0, 0);
   e.stream_enable(0);
   const uint64_t n0 = b.model.stream_start(0);
   expect(n0 == 6776, "stream 0 starts again at " + std::to_string(n0) + ", 6,776 expected of the stimulus");

@@ -285,8 +285,11 @@ module dgn_top_check
   // ===========================================================================
   // Each arrival of the time base is kept by tick number. A tick latch is
   // checked against it when its channel was started under the current tick
-  // settings and its stream has not restarted since.
+  // settings and its stream has not restarted since. Arrivals step by the
+  // period taken at the enable, whatever TICK_PERIOD holds later.
   logic                                  tick_enable_q;
+  logic   [          31:0]               tick_period_r;
+  logic   [          31:0]               tick_period;
   sidx_t                                 tick_index_q;
   logic   [          15:0]               tick_num_q;
   epoch_t                                tick_epoch_r;
@@ -300,14 +303,16 @@ module dgn_top_check
   logic                                  arrival;
   logic                                  chctl_start;
 
+  assign tick_period = tick_enable_q ? tick_period_r : 32'(tick_cfg.period);
   assign arrival = tick_enable_q && tick_cfg.enable && next_tick_num == tick_num_q + 1'b1
-                   && next_tick_index == tick_index_q + sidx_t'(tick_cfg.period);
+                   && next_tick_index == tick_index_q + sidx_t'(tick_period);
   assign chctl_start = chctl_valid && chctl_ready && chctl.op == CMD_START
                        && 32'(chctl.channel) < CHANNELS;
 
   always_ff @(posedge i_clk) begin
     tick_index_q <= next_tick_index;
     tick_num_q   <= next_tick_num;
+    if (!tick_enable_q) tick_period_r <= 32'(tick_cfg.period);
     if (!i_rst_n) begin
       tick_enable_q   <= 1'b0;
       tick_epoch_r    <= '0;
