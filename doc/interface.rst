@@ -630,7 +630,11 @@ dropped, sets STATUS.CMDQ_FULL and raises IRQ_CMD_ERROR.
 Commands take effect in the order written, each at its channel's current
 block boundary: at once when the channel is not in flight, otherwise right
 after its lane's write-back. A command therefore waits at most one block's
-processing, including when the channel's stream has stopped. While a
+processing, including when the channel's stream has stopped and when the
+channel is blocked in the lock unit. The one exception is a START or
+CONFIGURE for a blocked channel while eight broadcasts already wait in the
+lock unit, which waits until one of them takes effect (see lock unit
+operation). While a
 command for a channel waits at the head of the queue, the channel's next
 block is not dispatched.
 
@@ -982,7 +986,11 @@ before the channel is active still has the channel in its set. A tick behind
 the index at enable can arrive after a stream has started past it, and the
 channels of that stream, which skip the tick at START, are not in its set. A
 measurement record is written for every tick latch, with the lock fields the
-lock unit appended. The epoch marker of tick k follows the last measurement
+lock unit appended and the secondary indices and integration counts as the
+lock unit corrected them (see lock unit operation). A record holds the
+indices of its sample with every correction of an earlier dump of the
+channel applied, so a record with bit_sync or sec_sync set holds the
+synchronized indices. The epoch marker of tick k follows the last measurement
 record of tick k when every channel of its set has latched the tick or has
 left it. A channel leaves the set when it stops for any reason, and when its
 stream is disabled while the tick lies at or beyond the stream's first

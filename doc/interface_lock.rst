@@ -6,12 +6,13 @@ Lock unit operation
 -------------------
 
 The lock unit keeps the state of every channel in one RAM word and handles
-one request at a time: a channel control broadcast, an event, a deferred
-event, or a held dump whose secondary-code search has ended. For an event the
-channel's state is read, updated and written back, and the event leaves with
-the lock state appended. A control broadcast waiting at the same time as an
-event is taken first, then a held dump, then a deferred event, then the
-event. Nothing is accepted in reset or in the first clock after it.
+one request at a time: a channel control broadcast, a waiting broadcast, an
+event, a deferred event, or a held dump whose secondary-code search has
+ended. For an event the channel's state is read, updated and written back,
+and the event leaves with the lock state appended. A control broadcast at the
+input is taken first, then a waiting broadcast that is due, then a held dump,
+then a deferred event, then the event. Nothing is accepted in reset or in the
+first clock after it.
 
 A pilot dump that fills a sign window of the secondary-code search is held
 in a queue of eight while the search runs in the background, and the unit
@@ -19,14 +20,27 @@ goes on with other requests. The held dump leaves when its search has ended,
 so the outputs of different channels may leave in another order than their
 events came in. The events of one channel keep their order.
 
-A channel is blocked while it has a held dump or a deferred event. An event
-of a blocked channel that reaches the head of the event queue is not handled
-there. It is moved in one clock into a queue of eight deferred events, and
-the events behind it are then taken. The deferred event at the head of that
-queue is handled once its channel no longer has a held dump. Every event of a
-blocked channel is deferred, so the events of one channel keep their order.
-START and CONFIGURE broadcasts for a blocked channel wait, and requests of
-other channels pass them.
+A channel is blocked while it has a held dump, a deferred event or a waiting
+broadcast. An event of a blocked channel that reaches the head of the event
+queue is not handled there. It is moved in one clock into a queue of eight
+deferred events, and the events behind it are then taken. The deferred event
+at the head of that queue is handled once its channel no longer has a held
+dump or a waiting broadcast that came in before it. Every event of a blocked
+channel is deferred, so the events of one channel keep their order.
+
+A START or CONFIGURE broadcast for a blocked channel is taken in one clock
+into a store of eight waiting broadcasts, so the command that sent it does
+not wait (see Commands). A waiting broadcast is due, and takes effect, once
+its channel has no held dump and every deferred event of the channel that
+came in before it has been handled. Events of the channel that come in after
+it are deferred behind it. The held and deferred events of the old session
+are therefore handled with the old session's state and settings, and the
+events of the new session with the new ones. Broadcasts of one channel take
+effect in the order they came in, and broadcasts and events of other
+channels pass them. While eight broadcasts wait, a further START or
+CONFIGURE for a blocked channel is held at the input until one of them takes
+effect, and the other requests are handled meanwhile. STOP and NCO_WRITE are
+never held.
 
 Apart from the time the unit spends on other requests, an event waits at the
 head of the event queue only in two cases. An event of
@@ -54,6 +68,26 @@ The lock state appended to a pilot dump is the state after that dump. The
 state appended to a tick latch is the state after every earlier event of the
 channel, after which the tick clears the channel's cycle-slip flag. Data
 dumps are not passed on. The lock fields are listed in the table below.
+
+A tick latch also leaves with its indices corrected when its block was
+processed before a correction of an earlier dump reached the context. That
+is the case when the channel holds a correction carried by a dump (sync_valid
+set, at a declaration or carried again) and either the latch lies in the
+block of the last dump that carried it, or the correction is still pending
+and the latch's generation differs from the generation it is pending with.
+A dump with sample index t belongs to block ``(t - 1) >> 10`` and a latch
+at t to block ``t >> 10``. With ``d = sync_delta`` of that correction the
+unit applies the deltas of the loop result (see index correction under the
+loop processor) as the scheduler does at dispatch:
+
+* component 0 secondary index ``(s0 + d) mod S0``,
+* m0 ``(m0 + (d mod M)) mod M``,
+* in pair mode, component 1 secondary index ``(s1 + (d mod S1)) mod S1``
+  and m1 ``(m1 + (d mod D)) mod D``.
+
+Every tick latch, and so every measurement record, therefore holds indices
+that include every correction an earlier dump of the channel carried. The
+other fields of the latch are unchanged. Symbol records carry no index.
 
 .. list-table:: Lock state fields (lock_state_t)
    :header-rows: 1
@@ -102,9 +136,10 @@ dumps are not passed on. The lock fields are listed in the table below.
      - Set on the one dump that declares a loss of lock
 
 A START broadcast sets the channel's session and clears its whole state. A
-CONFIGURE broadcast loads the settings below together with PAIR from word 0
-and SEC_BASE and S of component 0 from word 10. STOP and NCO_WRITE change
-nothing in the lock unit.
+CONFIGURE broadcast loads the settings below together with PAIR from word 0,
+M and D from word 1, SEC_BASE and S of component 0 from word 10 and S of
+component 1 from word 11. STOP and NCO_WRITE change nothing in the lock
+unit.
 
 Settings
 --------
@@ -453,12 +488,16 @@ table below. Outputs that are not accepted add their waiting time.
 
    * - Request
      - Clocks
-   * - Control broadcast
+   * - Control broadcast, taken into the store or applied
+     - 1
+   * - Waiting broadcast that is due
      - 1
    * - Event of a blocked channel, moved to the deferred queue
      - 1
    * - Tick latch, event of another session
      - 3
+   * - Tick latch with its indices corrected
+     - 14
    * - Data dump, partial pilot dump
      - 5
    * - Qualifying pilot dump
