@@ -288,6 +288,8 @@ module dgn_lock
     st_final.pend       = sync_state.pend;
     st_final.pend_gen   = sync_state.pend_gen;
     st_final.pend_delta = sync_state.pend_delta;
+    st_final.fix        = sync_state.fix;
+    st_final.fix_block  = sync_state.fix_block;
     st_final.sym        = sym_r;
     if (ev_r.kind == EV_TICK) begin
       st_final.cycle_slip = 1'b0;
@@ -419,6 +421,38 @@ module dgn_lock
                        (cfg_rdata.pair ? (ev_r.kind == EV_DATA_DUMP) : (ev_r.kind == EV_DUMP));
 
   // ---------------------------------------------------------------------------
+  // Index correction of tick latches
+  // ---------------------------------------------------------------------------
+  // A latch of the block of the last dump that carried a correction, or of a
+  // generation that lost a pending correction, was taken before the
+  // correction reached the context.
+  blk_t                           tick_block;
+  logic                           fix_now;
+  logic                           fix_start;
+  logic                           fix_done;
+  logic [1:0][  SEC_W-1:0]        fix_sec_idx;
+  logic [1:0][INTEG_W-1:0]        fix_integ_cnt;
+
+  assign tick_block = BLK_W'(ev_r.sidx >> $clog2(BLOCK_SAMPLES));
+  assign fix_now    = match_now && (ev_r.kind == EV_TICK) &&
+                      ((st_rdata.fix && st_rdata.fix_block == tick_block) ||
+                       (st_rdata.pend && st_rdata.pend_gen != ev_r.gen));
+  assign fix_start  = (state_r == S_READ) && !resume_r && fix_now;
+
+  dgn_lock_fix u_fix (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (fix_start),
+      .i_delta    (st_rdata.pend_delta),
+      .i_cfg      (cfg_r),
+      .i_sec_idx  (ev_r.sec_idx),
+      .i_integ_cnt(ev_r.integ_cnt),
+      .o_done     (fix_done),
+      .o_sec_idx  (fix_sec_idx),
+      .o_integ_cnt(fix_integ_cnt)
+  );
+
+  // ---------------------------------------------------------------------------
   // Output slots
   // ---------------------------------------------------------------------------
   logic need_dump;
@@ -444,6 +478,8 @@ module dgn_lock
       S_READ: begin
         if (resume_r) begin
           state_nxt = match_now ? S_RESUME : S_OUT;
+        end else if (fix_now) begin
+          state_nxt = S_FIX;
         end else if (!match_now || ev_r.kind == EV_TICK) begin
           state_nxt = S_OUT;
         end else if (qualify_now) begin
@@ -468,6 +504,7 @@ module dgn_lock
       S_RESUME: state_nxt = S_SYM1;
       S_SYM1:   state_nxt = S_SYM2;
       S_SYM2:   state_nxt = S_OUT;
+      S_FIX:    state_nxt = fix_done ? S_OUT : S_FIX;
       default: begin
         if (slots_free) begin
           state_nxt = S_IDLE;
@@ -627,6 +664,13 @@ module dgn_lock
       S_SYM2: begin
         sym_r    <= sym_state;
         record_r <= sym_record;
+      end
+
+      S_FIX: begin
+        if (fix_done) begin
+          ev_r.sec_idx   <= fix_sec_idx;
+          ev_r.integ_cnt <= fix_integ_cnt;
+        end
       end
 
       default: ;

@@ -67,6 +67,7 @@ package dgn_lock_pkg;
     S_RESUME,
     S_SYM1,
     S_SYM2,
+    S_FIX,
     S_OUT
   } step_e;
 
@@ -89,6 +90,9 @@ package dgn_lock_pkg;
     logic                  pair;
     logic [CODEMEM_AW-1:0] sec_base;
     logic [SECLEN_W-1:0]   sec_len;
+    logic [SECLEN_W-1:0]   sec_len1;
+    logic [INTEG_W-1:0]    integ;
+    logic [INTEG_W-1:0]    data_integ;
   } lock_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -147,6 +151,9 @@ package dgn_lock_pkg;
     logic                       pend;
     gen_t                       pend_gen;
     logic [SEC_W-1:0]           pend_delta;
+    // block of the last dump that carried a correction
+    logic                       fix;
+    blk_t                       fix_block;
     sym_st_t                    sym;
   } lock_channel_t;
 
@@ -183,6 +190,9 @@ package dgn_lock_pkg;
     cfg.pair        = shadow[SH_CFG0][2];
     cfg.sec_base    = shadow[SH_C0_SEC][CODEMEM_AW-1:0];
     cfg.sec_len     = shadow[SH_C0_SEC][16+:SECLEN_W];
+    cfg.sec_len1    = shadow[SH_C1_SEC][16+:SECLEN_W];
+    cfg.integ       = shadow[SH_CFG1][16+:INTEG_W];
+    cfg.data_integ  = shadow[SH_CFG1][24+:INTEG_W];
     return cfg;
   endfunction
 

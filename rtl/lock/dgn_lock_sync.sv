@@ -52,6 +52,13 @@ module dgn_lock_sync
   logic          [      4:0]            bin_index;
   logic          [  BIN_W:0]            lead_need;
 
+  // a dump belongs to the block of the last sample it closes
+  sidx_t                                last_sample;
+  blk_t                                 dump_block;
+
+  assign last_sample = i_ev.sidx - 1'b1;
+  assign dump_block  = BLK_W'(last_sample >> $clog2(BLOCK_SAMPLES));
+
   assign last_index = SEC_W'(i_cfg.sec_len - 1'b1);
   assign sign_next = (st_r.sign_last == last_index) ? '0 : st_r.sign_last + 1'b1;
   assign sign_change = st_r.have_prev && st_r.prev_one && i_one &&
@@ -148,7 +155,8 @@ module dgn_lock_sync
           end
         end
 
-        // loss of lock: sync is found again from an empty histogram and window
+        // Loss of lock: sync is found again from an empty histogram and window.
+        // Otherwise a correction carried here marks its block for tick latches.
         S_LOL: begin
           if (i_lol) begin
             st_r.bit_sync   <= 1'b0;
@@ -158,6 +166,9 @@ module dgn_lock_sync
             st_r.pend       <= 1'b0;
             sync_valid_r    <= 1'b0;
             park_r          <= 1'b0;
+          end else if (sync_valid_r) begin
+            st_r.fix       <= 1'b1;
+            st_r.fix_block <= dump_block;
           end
         end
 
@@ -169,6 +180,8 @@ module dgn_lock_sync
             st_r.pend       <= 1'b1;
             st_r.pend_gen   <= i_ev.gen;
             st_r.pend_delta <= i_rotation;
+            st_r.fix        <= 1'b1;
+            st_r.fix_block  <= dump_block;
             sync_valid_r    <= 1'b1;
             delta_r         <= i_rotation;
           end

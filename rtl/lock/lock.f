@@ -5,4 +5,5 @@ rtl/lock/dgn_lock_cn0.sv
 rtl/lock/dgn_lock_sym.sv
 rtl/lock/dgn_lock_ind.sv
 rtl/lock/dgn_lock_sync.sv
+rtl/lock/dgn_lock_fix.sv
 rtl/lock/dgn_lock.sv

@@ -106,6 +106,9 @@ package tb_lock_model_pkg;
     bit pair;
     int sec_base;
     int sec_len;
+    int sec_len1;
+    int integ;
+    int data_integ;
 
     function new(input shadow_t shadow);
       threshold   = int'(shadow[28][14:0]);
@@ -127,6 +130,9 @@ package tb_lock_model_pkg;
       pair        = shadow[0][2];
       sec_base    = int'(shadow[10][13:0]);
       sec_len     = int'(shadow[10][26:16]);
+      sec_len1    = int'(shadow[11][26:16]);
+      integ       = int'(shadow[1][20:16]);
+      data_integ  = int'(shadow[1][28:24]);
     endfunction
   endclass
 
@@ -155,6 +161,8 @@ package tb_lock_model_pkg;
     bit     pend;
     int     pend_gen;
     int     pend_delta;
+    bit     fix;
+    longint fix_block;
     int     cn0;
     int     win_count;
     int     win_periods;
@@ -205,6 +213,16 @@ package tb_lock_model_pkg;
         st.session = int'(c.session);
         ch[int'(c.channel)] = st;
       end
+    endfunction
+
+    // (index + (delta mod length)) mod length for an index below the length,
+    // as the unit forms it. A length of zero keeps the correction's low bits.
+    function int corrected(input int index, input int delta, input int length,
+                           input int rem_bits, input int out_bits);
+      int rem = (length == 0) ? (delta & ((1 << rem_bits) - 1)) : delta % length;
+      int sum = index + rem;
+      if (sum >= length) sum -= length;
+      return sum & ((1 << out_bits) - 1);
     endfunction
 
     function bit chip(input lock_settings s, input int index);
@@ -504,6 +522,23 @@ package tb_lock_model_pkg;
             end
           end
         endcase
+      end
+
+      // the block of a dump that carried a correction, for its tick latches
+      if (ev.kind == EV_DUMP && sync_valid) begin
+        st.fix       = 1;
+        st.fix_block = (longint'(ev.sidx) - 1) >> 10;
+      end
+      if (ev.kind == EV_TICK && ((st.fix && (longint'(ev.sidx) >> 10) == st.fix_block) ||
+                                 (st.pend && int'(ev.gen) != st.pend_gen))) begin
+        int d = st.pend_delta;
+        out.ev.sec_idx[0]   = SEC_W'(corrected(int'(ev.sec_idx[0]), d, s.sec_len, 11, SEC_W));
+        out.ev.integ_cnt[0] = INTEG_W'(corrected(int'(ev.integ_cnt[0]), d, s.integ, 6, INTEG_W));
+        if (s.pair) begin
+          out.ev.sec_idx[1]   = SEC_W'(corrected(int'(ev.sec_idx[1]), d, s.sec_len1, 11, SEC_W));
+          out.ev.integ_cnt[1] = INTEG_W'(corrected(int'(ev.integ_cnt[1]), d, s.data_integ, 6,
+                                                   INTEG_W));
+        end
       end
 
       lk.pair       = s.pair;
