@@ -45,8 +45,20 @@ module dgn_lock
   localparam int ADDR_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int DEFER_CNT_W = $clog2(DEFER_SLOTS + 1);
   localparam int DEFER_LEVEL_W = $clog2(DEFER_SLOTS + 2);
+  localparam int AHEAD_W = $clog2(DEFER_SLOTS + WAIT_SLOTS);
+  localparam int WAIT_W = $clog2(WAIT_SLOTS);
 
   typedef logic [DEFER_CNT_W-1:0] count_t;
+
+  // A START or CONFIGURE of a blocked channel waits here until the channel's
+  // requests ahead of it, deferred events and earlier broadcasts, are handled
+  typedef struct packed {
+    logic                configure;
+    ch_t                 channel;
+    session_t            session;
+    lock_cfg_t           cfg;
+    logic [AHEAD_W-1:0]  ahead;
+  } waiting_t;
 
   // A dump that fills a sign window waits here for its search
   typedef struct packed {
@@ -121,23 +133,74 @@ module dgn_lock
   count_t    [            CHANNELS-1:0] defer_cnt_r;
 
   // ---------------------------------------------------------------------------
+  // Waiting broadcasts
+  // ---------------------------------------------------------------------------
+  logic     [WAIT_SLOTS-1:0] wait_valid_r;
+  waiting_t [WAIT_SLOTS-1:0] wait_r;
+  logic     [WAIT_SLOTS-1:0] wait_in_hit;
+  logic     [WAIT_SLOTS-1:0] wait_ev_hit;
+  logic     [WAIT_SLOTS-1:0] wait_head_hit;
+  logic     [WAIT_SLOTS-1:0] wait_due;
+  logic     [   AHEAD_W-1:0] wait_in_count;
+  logic     [    WAIT_W-1:0] wait_due_slot;
+  logic     [    WAIT_W-1:0] wait_free_slot;
+  logic                      wait_room;
+  logic                      wait_any_due;
+  logic                      wait_head_first;
+  /* verilator lint_off UNUSEDSIGNAL */  // the due entry has nothing ahead
+  waiting_t                  wait_due_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    wait_in_count  = '0;
+    wait_due_slot  = '0;
+    wait_free_slot = '0;
+    for (int k = WAIT_SLOTS - 1; k >= 0; k--) begin
+      wait_in_hit[k]   = wait_valid_r[k] && (wait_r[k].channel == i_chctl.channel);
+      wait_ev_hit[k]   = wait_valid_r[k] && (wait_r[k].channel == i_ev.channel);
+      wait_head_hit[k] = wait_valid_r[k] && (wait_r[k].channel == defer_head.channel) &&
+                         (wait_r[k].ahead == '0);
+      wait_due[k]      = wait_valid_r[k] && (wait_r[k].ahead == '0) &&
+                         !searching_r[ADDR_W'(wait_r[k].channel)];
+      wait_in_count    = wait_in_count + AHEAD_W'(wait_in_hit[k]);
+      if (wait_due[k]) begin
+        wait_due_slot = WAIT_W'(k);
+      end
+      if (!wait_valid_r[k]) begin
+        wait_free_slot = WAIT_W'(k);
+      end
+    end
+  end
+
+  assign wait_room       = !(&wait_valid_r);
+  assign wait_any_due    = |wait_due;
+  assign wait_head_first = defer_valid && (|wait_head_hit);
+  assign wait_due_entry  = wait_r[wait_due_slot];
+
+  // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  // Control broadcasts come first, then a finished search, then a deferred
-  // event, then the head of the event queue. A channel with a held dump or a
-  // deferred event is blocked. Its events go to the deferred queue so that
-  // the events behind them pass, and its START and CONFIGURE wait, because
-  // the held and deferred events still belong to the session they end.
+  // Control broadcasts at the input come first, then a waiting broadcast that
+  // is due, then a finished search, then a deferred event, then the head of
+  // the event queue. A channel with a held dump, a deferred event or a
+  // waiting broadcast is blocked. Its events go to the deferred queue so that
+  // the events behind them pass. Its START and CONFIGURE go to the waiting
+  // store, because the held and deferred events still belong to the session
+  // they end, and the command queue goes on.
   logic                                 accepting;
-  logic                                 chctl_held;
-  logic                                 chctl_go;
+  logic                                 chctl_blocked;
+  logic                                 chctl_waits;
+  logic                                 chctl_in;
   logic                                 take_chctl;
+  logic                                 take_store;
+  logic                                 take_wait;
   logic                                 take_resume;
   logic                                 take_deferred;
   logic                                 take_event;
   logic                                 deferred_ready;
   logic                                 event_blocked;
   logic                                 event_turn;
+  logic                                 later;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_blocked
     assign deferring[c] = defer_cnt_r[c] != '0;
@@ -146,17 +209,77 @@ module dgn_lock
 
   // nothing is accepted in reset or in the first clock after it
   assign accepting = i_rst_n && run_r && (state_r == S_IDLE);
-  assign chctl_held  = blocked[ADDR_W'(i_chctl.channel)] &&
-                       (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
-  assign chctl_go = i_chctl_valid && !chctl_held;
-  assign deferred_ready = defer_valid && !searching_r[ADDR_W'(defer_head.channel)] && park_room;
-  assign event_blocked = blocked[ADDR_W'(i_ev.channel)];
-  assign event_turn = accepting && !chctl_go && !result_valid_r && !deferred_ready && i_ev_valid;
-  assign take_chctl = accepting && chctl_go;
-  assign take_resume = accepting && !chctl_go && result_valid_r;
-  assign take_deferred = accepting && !chctl_go && !result_valid_r && deferred_ready;
+  assign chctl_blocked = blocked[ADDR_W'(i_chctl.channel)] || (|wait_in_hit);
+  assign chctl_waits   = chctl_blocked &&
+                         (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
+  assign chctl_in = i_chctl_valid && (!chctl_waits || wait_room);
+  assign later = !chctl_in && !wait_any_due;
+  assign deferred_ready = defer_valid && !searching_r[ADDR_W'(defer_head.channel)] &&
+                          !wait_head_first && park_room;
+  assign event_blocked = blocked[ADDR_W'(i_ev.channel)] || (|wait_ev_hit);
+  assign event_turn = accepting && later && !result_valid_r && !deferred_ready && i_ev_valid;
+  assign take_chctl = accepting && i_chctl_valid && !chctl_waits;
+  assign take_store = accepting && i_chctl_valid && chctl_waits && wait_room;
+  assign take_wait = accepting && !chctl_in && wait_any_due;
+  assign take_resume = accepting && later && result_valid_r;
+  assign take_deferred = accepting && later && !result_valid_r && deferred_ready;
   assign take_event = event_turn && !event_blocked && park_room;
   assign defer_push = event_turn && event_blocked && defer_room;
+
+  // ---------------------------------------------------------------------------
+  // Broadcast in hand, from the input or the waiting store
+  // ---------------------------------------------------------------------------
+  logic                       ctl_apply;
+  logic                       ctl_start;
+  logic                       ctl_configure;
+  logic          [ADDR_W-1:0] ctl_channel;
+  session_t                   ctl_session;
+  lock_cfg_t                  ctl_cfg;
+  lock_cfg_t                  in_cfg;
+
+  assign in_cfg        = cfg_from_shadow(i_chctl.shadow);
+  assign ctl_apply     = take_chctl || take_wait;
+  assign ctl_start     = take_wait ? !wait_due_entry.configure : (i_chctl.op == CMD_START);
+  assign ctl_configure = take_wait ? wait_due_entry.configure : (i_chctl.op == CMD_CONFIGURE);
+  assign ctl_channel   = ADDR_W'(take_wait ? wait_due_entry.channel : i_chctl.channel);
+  assign ctl_session   = take_wait ? wait_due_entry.session : i_chctl.session;
+  assign ctl_cfg       = take_wait ? wait_due_entry.cfg : in_cfg;
+
+  // Takes are one-hot, so an entry changes for one reason per clock. Every
+  // entry behind a handled request of its channel moves one step forward.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r <= '0;
+    end else begin
+      if (take_store) begin
+        wait_valid_r[wait_free_slot] <= 1'b1;
+      end
+      if (take_wait) begin
+        wait_valid_r[wait_due_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < WAIT_SLOTS; k++) begin
+      if (take_wait && wait_valid_r[k] && wait_r[k].channel == wait_due_entry.channel &&
+          WAIT_W'(k) != wait_due_slot) begin
+        wait_r[k].ahead <= wait_r[k].ahead - 1'b1;
+      end
+      if (take_deferred && wait_valid_r[k] && wait_r[k].channel == defer_head.channel) begin
+        wait_r[k].ahead <= wait_r[k].ahead - 1'b1;
+      end
+    end
+    if (take_store) begin
+      wait_r[wait_free_slot] <= '{
+          configure: (i_chctl.op == CMD_CONFIGURE),
+          channel: i_chctl.channel,
+          session: i_chctl.session,
+          cfg: in_cfg,
+          ahead: AHEAD_W'(defer_cnt_r[ADDR_W'(i_chctl.channel)]) + wait_in_count
+      };
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Channel RAMs
@@ -182,21 +305,20 @@ module dgn_lock
 
   always_comb begin
     st_init           = '0;
-    st_init.session   = i_chctl.session;
+    st_init.session   = ctl_session;
     st_init.sym.state = SYM_WAIT;
   end
 
-  assign cfg_en = take_event || take_resume || take_deferred ||
-                  (take_chctl && i_chctl.op == CMD_CONFIGURE);
-  assign cfg_we = take_chctl;
-  assign cfg_addr = take_chctl ? ADDR_W'(i_chctl.channel) : take_addr;
-  assign cfg_wdata = cfg_from_shadow(i_chctl.shadow);
+  assign cfg_en = take_event || take_resume || take_deferred || (ctl_apply && ctl_configure);
+  assign cfg_we = ctl_apply;
+  assign cfg_addr = ctl_apply ? ctl_channel : take_addr;
+  assign cfg_wdata = ctl_cfg;
 
-  assign st_en = take_event || take_resume || take_deferred ||
-                 (take_chctl && i_chctl.op == CMD_START) || writing;
-  assign st_we = (state_r == S_OUT) || (state_r == S_PARK) || take_chctl;
+  assign st_en = take_event || take_resume || take_deferred || (ctl_apply && ctl_start) ||
+                 writing;
+  assign st_we = (state_r == S_OUT) || (state_r == S_PARK) || ctl_apply;
   assign st_addr   = (state_r == S_OUT || state_r == S_PARK) ? ADDR_W'(ev_r.channel) :
-                     take_chctl ? ADDR_W'(i_chctl.channel) : take_addr;
+                     ctl_apply ? ctl_channel : take_addr;
   assign st_wdata = (state_r == S_OUT || state_r == S_PARK) ? st_final : st_init;
 
   dgn_ram_sp #(
@@ -567,8 +689,8 @@ module dgn_lock
       end
 
       // loss-of-lock status, kept until START
-      if (take_chctl && i_chctl.op == CMD_START) begin
-        lol_r[ADDR_W'(i_chctl.channel)] <= 1'b0;
+      if (ctl_apply && ctl_start) begin
+        lol_r[ctl_channel] <= 1'b0;
       end
       if (state_r == S_LOL && lol) begin
         lol_r[ADDR_W'(ev_r.channel)] <= 1'b1;
@@ -718,7 +840,7 @@ module dgn_lock
   end
 
   assign o_ev_ready    = take_event || defer_push;
-  assign o_chctl_ready = accepting && !chctl_held;
+  assign o_chctl_ready = take_chctl || take_store;
   assign o_dump_valid  = dump_valid_r;
   assign o_dump        = dump_r;
   assign o_tick_valid  = tick_valid_r;
@@ -738,6 +860,17 @@ module dgn_lock
       total += int'(counts[c]);
     end
     return total;
+  endfunction
+
+  // entries of one channel with nothing ahead of them
+  function automatic logic [WAIT_SLOTS-1:0] wait_in_order(input logic [WAIT_SLOTS-1:0] valid,
+                                                          input waiting_t [WAIT_SLOTS-1:0] entries,
+                                                          input ch_t channel);
+    logic [WAIT_SLOTS-1:0] first;
+    for (int k = 0; k < WAIT_SLOTS; k++) begin
+      first[k] = valid[k] && entries[k].channel == channel && entries[k].ahead == '0;
+    end
+    return first;
   endfunction
 
   a_dump_stable :
@@ -802,7 +935,23 @@ module dgn_lock
 
   a_event_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   take_event |-> !blocked[ADDR_W'(i_ev.channel)]);
+                   take_event |-> !blocked[ADDR_W'(i_ev.channel)] && !(|wait_ev_hit));
+
+  a_wait_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_store |-> wait_room);
+
+  a_wait_unheld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_wait |-> !searching_r[ADDR_W'(wait_due_entry.channel)]);
+
+  a_wait_behind_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_deferred |-> !(|wait_head_hit));
+
+  a_wait_one_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_wait |-> $countones(wait_in_order(wait_valid_r, wait_r,
+                                                          wait_due_entry.channel)) == 1);
 
   a_deferred_unheld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -810,7 +959,7 @@ module dgn_lock
 
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {take_chctl, take_resume, take_deferred, take_event, defer_push}
+      {take_chctl, take_store, take_wait, take_resume, take_deferred, take_event, defer_push}
   ));
 
   a_sync_once :

@@ -26,6 +26,7 @@ package dgn_lock_pkg;
   localparam int LOW_W = 8;  // loss-of-lock runs, saturating
   localparam int PARK_SLOTS = 8;  // dumps held for their secondary search
   localparam int DEFER_SLOTS = 8;  // events of blocked channels
+  localparam int WAIT_SLOTS = 8;  // START and CONFIGURE of blocked channels
 
   // Shadow words of the lock unit
   localparam int SH_LOCK_PLI = 28;

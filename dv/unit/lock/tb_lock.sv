@@ -123,6 +123,7 @@ module tb_lock #(
   rec_t        exp_sym[CHANNELS][$];
   rec_t        got_sym[$];
   lock_event_t got_dump[$];
+  lock_event_t got_tick[$];
   int          ready_percent;
   int          lol_pulses;
   int          held_most;
@@ -162,6 +163,7 @@ module tb_lock #(
         check(tick == e, $sformatf("tick ch %0d: lock got %h exp %h", tick.ev.channel,
                                    tick.lock, e.lock));
       end
+      got_tick.push_back(tick);
     end
     if (rst_n && sym_valid && sym_ready) begin
       automatic int c = int'(sym[0][15:8]);
@@ -1066,6 +1068,259 @@ module tb_lock #(
     drain();
   endtask
 
+  // Tick latches around a sync declaration, each sent after a dump with
+  // indices in range. A latch in the block of the dump that carried the
+  // correction must hold the corrected indices, and a latch of the next block
+  // those of the context, which the correction reached at its dispatch. Mode
+  // 1 declares bit sync in single mode, mode 2 secondary sync in pair mode,
+  // where all four indices move. With regen, an NCO write loses the
+  // correction, so latches of the new generation are corrected until the
+  // correction is carried again.
+  localparam int TICK_M = 3;
+  localparam int TICK_D = 4;
+  localparam int TICK_S1 = 7;
+
+  function automatic event_t corrected_tick(input event_t e, input int delta, input int sec_len,
+                                            input bit pair);
+    e.sec_idx[0]   = SEC_W'((int'(e.sec_idx[0]) + delta) % sec_len);
+    e.integ_cnt[0] = INTEG_W'((int'(e.integ_cnt[0]) + delta % TICK_M) % TICK_M);
+    if (pair) begin
+      e.sec_idx[1]   = SEC_W'((int'(e.sec_idx[1]) + delta % TICK_S1) % TICK_S1);
+      e.integ_cnt[1] = INTEG_W'((int'(e.integ_cnt[1]) + delta % TICK_D) % TICK_D);
+    end
+    return e;
+  endfunction
+
+  int tick_fixed;
+  int tick_plain;
+
+  task automatic send_tick_checked(input signal sg, input longint sidx, input int delta,
+                                   input bit fix, input bit pair);
+    event_t      e = make_event(EV_TICK, sg.channel, sg.session, sidx, 0, 0, 0);
+    event_t      want;
+    lock_event_t out;
+    e.gen          = gen_t'(sg.gen);
+    e.sec_idx[0]   = SEC_W'(sg.local_index(sg.epoch));
+    e.sec_idx[1]   = SEC_W'($urandom_range(TICK_S1 - 1));
+    e.integ_cnt[0] = INTEG_W'($urandom_range(TICK_M - 1));
+    e.integ_cnt[1] = INTEG_W'($urandom_range(TICK_D - 1));
+    want = fix ? corrected_tick(e, delta, sg.sec_len, pair) : e;
+    got_tick.delete();
+    send_event(e);
+    drain();
+    check(got_tick.size() == 1, "one tick latch left");
+    if (got_tick.size() != 0) begin
+      out = got_tick[0];
+      check(out.ev.sec_idx == want.sec_idx && out.ev.integ_cnt == want.integ_cnt,
+            $sformatf("tick at %0d, %s: indices %h %h, expected %h %h", sidx,
+                      fix ? "corrected" : "as latched", out.ev.sec_idx, out.ev.integ_cnt,
+                      want.sec_idx, want.integ_cnt));
+      check(out.ev.sidx == e.sidx && out.ev.carr_phase == e.carr_phase &&
+            out.ev.epoch_cnt == e.epoch_cnt && out.ev.chip_idx == e.chip_idx,
+            "the other fields of the latch are unchanged");
+    end
+    if (fix) tick_fixed++;
+    else tick_plain++;
+  endtask
+
+  task automatic test_tick_index(input int mode, input bit regen);
+    int      c = 3;
+    bit      pair = (mode == 2);
+    signal   sg = new(c, 140 + 2 * mode + int'(regen));
+    shadow_t sh;
+    int      delta = -1;
+    longint  next_block;
+    tick_fixed = 0;
+    tick_plain = 0;
+    gap_max = 2;
+    ready_percent = 80;
+    sg.sigma = 300.0;
+    sg.gen = 3;
+    if (mode == 1) begin
+      sg.bit_periods = 20;
+      sg.bit_offset  = 7;
+      sg.true_offset = 7;
+      sh = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 1, 8, 4, 0);
+    end else begin
+      sg.sec_len = 25;
+      sg.code = new[25];
+      foreach (sg.code[i]) sg.code[i] = 1'($urandom_range(1));
+      sg.true_offset = 11;
+      load_code(6100, sg.code);
+      sh = settings(1, 6100, 25, 13107, 3, 4, 2, 7680, 4, 0, 2, 0, 0, 0);
+    end
+    sh[1][20:16]  = 5'(TICK_M);
+    sh[1][28:24]  = 5'(TICK_D);
+    sh[11][26:16] = 11'(TICK_S1);
+    send_chctl(CMD_CONFIGURE, c, 0, sh);
+    send_chctl(CMD_START, c, sg.session, sh);
+
+    // latches before sync are never corrected
+    for (int k = 0; k < 600 && delta < 0; k++) begin
+      send_event(sg.next_dump(EV_DUMP));
+      if (last_out.lock.sync_valid) begin
+        delta = int'(last_out.lock.sync_delta);
+      end else if (k % 16 == 0) begin
+        send_tick_checked(sg, sg.sidx, 0, 0, pair);
+      end
+    end
+    check(delta >= 0, "sync declared");
+    if (delta < 0) return;
+
+    // the declaring dump's block, then the next block
+    check((sg.sidx - 1) >> 10 == sg.sidx >> 10, "the dump and the latch share a block");
+    send_tick_checked(sg, sg.sidx, delta, 1, pair);
+    check(last_lock[c].bit_sync || last_lock[c].sec_sync, "the latch says sync");
+    next_block = ((sg.sidx >> 10) + 1) << 10;
+    if (regen) begin
+      sg.gen++;
+      send_chctl(CMD_NCO_WRITE, c, sg.session, '0);
+      send_tick_checked(sg, next_block, delta, 1, pair);
+      send_event(sg.next_dump(EV_DUMP));
+      check(last_out.lock.sync_valid && int'(last_out.lock.sync_delta) == delta,
+            "the first dump of the new generation carries the correction again");
+      send_tick_checked(sg, sg.sidx, delta, 1, pair);
+      next_block = ((sg.sidx >> 10) + 1) << 10;
+    end
+    send_tick_checked(sg, next_block, delta, 0, pair);
+    send_tick_checked(sg, next_block + 512, delta, 0, pair);
+    for (int k = 0; k < 8; k++) begin
+      send_event(sg.next_dump(EV_DUMP));
+      send_tick_checked(sg, sg.sidx, delta, 0, pair);
+    end
+    $display("tick_index mode %0d regen %0d: delta %0d, %0d latches corrected, %0d as latched",
+             mode, regen, delta, tick_fixed, tick_plain);
+  endtask
+
+  // Channel 0 has a dump held for a search that cannot end and a deferred
+  // tick. STOP, CONFIGURE and START for it must be taken at once, and the new
+  // session's events are deferred behind them while channel 1 passes. Three
+  // more CONFIGURE and START pairs fill the eight waiting places, so the
+  // next CONFIGURE waits at the input. When the search ends, the old
+  // session's held dump and tick leave with the old state and every later
+  // event with the state of its own session.
+  task automatic offer_chctl(input cmd_op_e op, input int channel, input int session,
+                             input shadow_t shadow, input int limit, output bit taken_in_time);
+    chctl_t c;
+    int     waited = 0;
+    c.op      = op;
+    c.channel = ch_t'(channel);
+    c.session = session_t'(session);
+    c.gen     = gen_t'($urandom);
+    c.shadow  = shadow;
+    @(posedge clk);
+    chctl       <= c;
+    chctl_valid <= 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!chctl_ready && waited < limit);
+    taken_in_time = chctl_ready;
+    if (!taken_in_time) begin
+      cm_stall = 1'b0;
+      while (!chctl_ready) @(posedge clk);
+    end
+    chctl_valid <= 1'b0;
+    chctl       <= random_chctl();
+    model.control(c);
+  endtask
+
+  task automatic test_blocked_start();
+    signal   old_sg;
+    signal   new_sg;
+    signal   other;
+    shadow_t sh_old;
+    shadow_t sh_new;
+    shadow_t sh_other;
+    bit      in_time;
+    bit      all_in_time = 1;
+    int      passed;
+    int      held_out = 0;
+    gap_max = 0;
+    ready_percent = 100;
+    old_sg = new(0, 170);
+    old_sg.sec_len = 100;
+    old_sg.code = new[100];
+    foreach (old_sg.code[i]) old_sg.code[i] = 1'($urandom_range(1));
+    old_sg.true_offset = 37;
+    old_sg.sigma = 200.0;
+    load_code(7000, old_sg.code);
+    sh_old = settings(0, 7000, 100, 13107, 3, 4, 2, 7680, 4, 0, 2, 0, 0, 0);
+    sh_new = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 0, 0, 0, 0);
+    sh_other = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 0, 0, 0, 0);
+    other = new(1, 171);
+    other.sigma = 800.0;
+    send_chctl(CMD_CONFIGURE, 0, 0, sh_old);
+    send_chctl(CMD_START, 0, old_sg.session, sh_old);
+    send_chctl(CMD_CONFIGURE, 1, 0, sh_other);
+    send_chctl(CMD_START, 1, other.session, sh_other);
+
+    cm_stall = 1'b1;
+    for (int k = 0; k < dgn_lock_pkg::WINDOW; k++) send_event(old_sg.next_dump(EV_DUMP));
+    repeat (100) @(posedge clk);
+    check(u_dut.searching_r[0], "channel 0 has its window-filling dump held");
+    send_event(make_event(EV_TICK, 0, old_sg.session, old_sg.sidx, 0, 0, 0));
+
+    // STOP, CONFIGURE and START of the blocked channel
+    offer_chctl(CMD_STOP, 0, old_sg.session, sh_old, 4, in_time);
+    all_in_time &= in_time;
+    offer_chctl(CMD_CONFIGURE, 0, 0, sh_new, 4, in_time);
+    check(in_time, "CONFIGURE of a blocked channel taken at once");
+    all_in_time &= in_time;
+    new_sg = new(0, 180);
+    new_sg.sigma = 800.0;
+    new_sg.sidx = old_sg.sidx + 20000;
+    offer_chctl(CMD_START, 0, new_sg.session, sh_new, 4, in_time);
+    check(in_time, "START of a blocked channel taken at once");
+    all_in_time &= in_time;
+
+    // the new session's events wait, channel 1 passes
+    for (int k = 0; k < 5; k++) send_event(new_sg.next_dump(EV_DUMP));
+    send_event(make_event(EV_TICK, 0, new_sg.session, new_sg.sidx, 0, 0, 0));
+    for (int k = 0; k < 20; k++) send_event(other.next_dump(EV_DUMP));
+    for (int k = 0; k < 400 && exp_dump[1].size() != 0; k++) @(posedge clk);
+    passed = 20 - exp_dump[1].size();
+    check(all_in_time && u_dut.searching_r[0] && passed == 20,
+          $sformatf("%0d of 20 dumps of channel 1 left while channel 0 was held", passed));
+    check(exp_dump[0].size() == 6 && exp_tick[0].size() == 2,
+          "channel 0's old and new events wait for the search");
+
+    // three more pairs fill the waiting places and the next CONFIGURE waits
+    for (int n = 0; n < 3 && all_in_time; n++) begin
+      offer_chctl(CMD_STOP, 0, 180 + n, sh_new, 4, in_time);
+      all_in_time &= in_time;
+      offer_chctl(CMD_CONFIGURE, 0, 0, sh_new, 4, in_time);
+      all_in_time &= in_time;
+      offer_chctl(CMD_START, 0, 181 + n, sh_new, 4, in_time);
+      all_in_time &= in_time;
+    end
+    check(all_in_time, "eight broadcasts of the blocked channel taken at once");
+    if (all_in_time) begin
+      offer_chctl(CMD_STOP, 0, 183, sh_new, 4, in_time);
+      check(in_time, "STOP is never held");
+      offer_chctl(CMD_CONFIGURE, 0, 0, sh_new, 200, in_time);
+      check(!in_time, "a ninth waiting broadcast is held at the input");
+    end
+    cm_stall = 1'b0;
+    send_chctl(CMD_START, 0, 184, sh_new);
+    new_sg.session = 184;
+    for (int k = 0; k < 4; k++) send_event(new_sg.next_dump(EV_DUMP));
+    send_event(make_event(EV_TICK, 0, new_sg.session, new_sg.sidx, 0, 0, 0));
+    drain();
+
+    check(!u_dut.searching_r[0], "the held dump left");
+    foreach (got_dump[i]) begin
+      if (got_dump[i].ev.channel == 0 && got_dump[i].ev.session == 170 &&
+          got_dump[i].lock.sync_valid) begin
+        held_out++;
+        check(got_dump[i].lock.sec_sync, "the held dump left with the old session's sync");
+      end
+    end
+    check(held_out == 1, "the held dump left once with its correction");
+    $display("blocked_start: %0d dumps of channel 1 passed, broadcasts taken at once: %0d",
+             passed, all_in_time);
+  endtask
+
   // Loss of lock after a fade and after a frequency step, and recovery
   task automatic test_lol();
     int      c = 6;
@@ -1242,6 +1497,13 @@ module tb_lock #(
       "reset":   test_reset();
       "held_full": test_held_full();
       "defer":   test_defer();
+      "tick_index": begin
+        test_tick_index(1, 0);
+        test_tick_index(1, 1);
+        test_tick_index(2, 0);
+        test_tick_index(2, 1);
+      end
+      "blocked_start": test_blocked_start();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
     check(held_most <= HELD_MAX, $sformatf("%0d dumps held at most, the queue holds eight",

@@ -23,6 +23,8 @@ $(eval $(call verilator_run,lock_lol,lock,313,+TEST=lol))
 $(eval $(call verilator_run,lock_secsync_index,lock,314,+TEST=secsync_index))
 $(eval $(call verilator_run,lock_recount,lock,315,+TEST=recount))
 $(eval $(call verilator_run,lock_defer,lock,317,+TEST=defer))
+$(eval $(call verilator_run,lock_tick_index,lock,318,+TEST=tick_index))
+$(eval $(call verilator_run,lock_blocked_start,lock,319,+TEST=blocked_start))
 
 $(eval $(call verilator_build,lock_ch16,tb_lock,$(LOCK_SOURCES),-GCHANNELS=16))
 $(eval $(call verilator_run,lock_held_full,lock_ch16,316,+TEST=held_full))
