@@ -856,8 +856,8 @@ module dgn_lock
   // ---------------------------------------------------------------------------
   function automatic int deferred_total(input count_t [CHANNELS-1:0] counts);
     int total = 0;
-    for (int c = 0; c < CHANNELS; c++) begin
-      total += int'(counts[c]);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      total += int'(counts[channel]);
     end
     return total;
   endfunction
