@@ -53,11 +53,11 @@ module dgn_lock
   // A START or CONFIGURE of a blocked channel waits here until the channel's
   // requests ahead of it, deferred events and earlier broadcasts, are handled
   typedef struct packed {
-    logic                configure;
-    ch_t                 channel;
-    session_t            session;
-    lock_cfg_t           cfg;
-    logic [AHEAD_W-1:0]  ahead;
+    logic               configure;
+    ch_t                channel;
+    session_t           session;
+    lock_cfg_t          cfg;
+    logic [AHEAD_W-1:0] ahead;
   } waiting_t;
 
   // A dump that fills a sign window waits here for its search
@@ -135,20 +135,20 @@ module dgn_lock
   // ---------------------------------------------------------------------------
   // Waiting broadcasts
   // ---------------------------------------------------------------------------
-  logic     [WAIT_SLOTS-1:0] wait_valid_r;
-  waiting_t [WAIT_SLOTS-1:0] wait_r;
-  logic     [WAIT_SLOTS-1:0] wait_in_hit;
-  logic     [WAIT_SLOTS-1:0] wait_ev_hit;
-  logic     [WAIT_SLOTS-1:0] wait_head_hit;
-  logic     [WAIT_SLOTS-1:0] wait_due;
-  logic     [   AHEAD_W-1:0] wait_in_count;
-  logic     [    WAIT_W-1:0] wait_due_slot;
-  logic     [    WAIT_W-1:0] wait_free_slot;
-  logic                      wait_room;
-  logic                      wait_any_due;
-  logic                      wait_head_first;
+  logic      [          WAIT_SLOTS-1:0] wait_valid_r;
+  waiting_t  [          WAIT_SLOTS-1:0] wait_r;
+  logic      [          WAIT_SLOTS-1:0] wait_in_hit;
+  logic      [          WAIT_SLOTS-1:0] wait_ev_hit;
+  logic      [          WAIT_SLOTS-1:0] wait_head_hit;
+  logic      [          WAIT_SLOTS-1:0] wait_due;
+  logic      [             AHEAD_W-1:0] wait_in_count;
+  logic      [              WAIT_W-1:0] wait_due_slot;
+  logic      [              WAIT_W-1:0] wait_free_slot;
+  logic                                 wait_room;
+  logic                                 wait_any_due;
+  logic                                 wait_head_first;
   /* verilator lint_off UNUSEDSIGNAL */  // the due entry has nothing ahead
-  waiting_t                  wait_due_entry;
+  waiting_t                             wait_due_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -156,13 +156,13 @@ module dgn_lock
     wait_due_slot  = '0;
     wait_free_slot = '0;
     for (int k = WAIT_SLOTS - 1; k >= 0; k--) begin
-      wait_in_hit[k]   = wait_valid_r[k] && (wait_r[k].channel == i_chctl.channel);
-      wait_ev_hit[k]   = wait_valid_r[k] && (wait_r[k].channel == i_ev.channel);
+      wait_in_hit[k] = wait_valid_r[k] && (wait_r[k].channel == i_chctl.channel);
+      wait_ev_hit[k] = wait_valid_r[k] && (wait_r[k].channel == i_ev.channel);
       wait_head_hit[k] = wait_valid_r[k] && (wait_r[k].channel == defer_head.channel) &&
                          (wait_r[k].ahead == '0);
       wait_due[k]      = wait_valid_r[k] && (wait_r[k].ahead == '0) &&
                          !searching_r[ADDR_W'(wait_r[k].channel)];
-      wait_in_count    = wait_in_count + AHEAD_W'(wait_in_hit[k]);
+      wait_in_count = wait_in_count + AHEAD_W'(wait_in_hit[k]);
       if (wait_due[k]) begin
         wait_due_slot = WAIT_W'(k);
       end
@@ -187,20 +187,20 @@ module dgn_lock
   // the events behind them pass. Its START and CONFIGURE go to the waiting
   // store, because the held and deferred events still belong to the session
   // they end, and the command queue goes on.
-  logic                                 accepting;
-  logic                                 chctl_blocked;
-  logic                                 chctl_waits;
-  logic                                 chctl_in;
-  logic                                 take_chctl;
-  logic                                 take_store;
-  logic                                 take_wait;
-  logic                                 take_resume;
-  logic                                 take_deferred;
-  logic                                 take_event;
-  logic                                 deferred_ready;
-  logic                                 event_blocked;
-  logic                                 event_turn;
-  logic                                 later;
+  logic accepting;
+  logic chctl_blocked;
+  logic chctl_waits;
+  logic chctl_in;
+  logic take_chctl;
+  logic take_store;
+  logic take_wait;
+  logic take_resume;
+  logic take_deferred;
+  logic take_event;
+  logic deferred_ready;
+  logic event_blocked;
+  logic event_turn;
+  logic later;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_blocked
     assign deferring[c] = defer_cnt_r[c] != '0;
@@ -210,8 +210,7 @@ module dgn_lock
   // nothing is accepted in reset or in the first clock after it
   assign accepting = i_rst_n && run_r && (state_r == S_IDLE);
   assign chctl_blocked = blocked[ADDR_W'(i_chctl.channel)] || (|wait_in_hit);
-  assign chctl_waits   = chctl_blocked &&
-                         (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
+  assign chctl_waits = chctl_blocked && (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
   assign chctl_in = i_chctl_valid && (!chctl_waits || wait_room);
   assign later = !chctl_in && !wait_any_due;
   assign deferred_ready = defer_valid && !searching_r[ADDR_W'(defer_head.channel)] &&
@@ -229,13 +228,13 @@ module dgn_lock
   // ---------------------------------------------------------------------------
   // Broadcast in hand, from the input or the waiting store
   // ---------------------------------------------------------------------------
-  logic                       ctl_apply;
-  logic                       ctl_start;
-  logic                       ctl_configure;
-  logic          [ADDR_W-1:0] ctl_channel;
-  session_t                   ctl_session;
-  lock_cfg_t                  ctl_cfg;
-  lock_cfg_t                  in_cfg;
+  logic                   ctl_apply;
+  logic                   ctl_start;
+  logic                   ctl_configure;
+  logic      [ADDR_W-1:0] ctl_channel;
+  session_t               ctl_session;
+  lock_cfg_t              ctl_cfg;
+  lock_cfg_t              in_cfg;
 
   assign in_cfg        = cfg_from_shadow(i_chctl.shadow);
   assign ctl_apply     = take_chctl || take_wait;
@@ -314,8 +313,7 @@ module dgn_lock
   assign cfg_addr = ctl_apply ? ctl_channel : take_addr;
   assign cfg_wdata = ctl_cfg;
 
-  assign st_en = take_event || take_resume || take_deferred || (ctl_apply && ctl_start) ||
-                 writing;
+  assign st_en = take_event || take_resume || take_deferred || (ctl_apply && ctl_start) || writing;
   assign st_we = (state_r == S_OUT) || (state_r == S_PARK) || ctl_apply;
   assign st_addr   = (state_r == S_OUT || state_r == S_PARK) ? ADDR_W'(ev_r.channel) :
                      ctl_apply ? ctl_channel : take_addr;
@@ -548,18 +546,18 @@ module dgn_lock
   // A latch of the block of the last dump that carried a correction, or of a
   // generation that lost a pending correction, was taken before the
   // correction reached the context.
-  blk_t                           tick_block;
-  logic                           fix_now;
-  logic                           fix_start;
-  logic                           fix_done;
-  logic [1:0][  SEC_W-1:0]        fix_sec_idx;
-  logic [1:0][INTEG_W-1:0]        fix_integ_cnt;
+  blk_t                    tick_block;
+  logic                    fix_now;
+  logic                    fix_start;
+  logic                    fix_done;
+  logic [1:0][  SEC_W-1:0] fix_sec_idx;
+  logic [1:0][INTEG_W-1:0] fix_integ_cnt;
 
   assign tick_block = BLK_W'(ev_r.sidx >> $clog2(BLOCK_SAMPLES));
   assign fix_now    = match_now && (ev_r.kind == EV_TICK) &&
                       ((st_rdata.fix && st_rdata.fix_block == tick_block) ||
                        (st_rdata.pend && st_rdata.pend_gen != ev_r.gen));
-  assign fix_start  = (state_r == S_READ) && !resume_r && fix_now;
+  assign fix_start = (state_r == S_READ) && !resume_r && fix_now;
 
   dgn_lock_fix u_fix (
       .i_clk      (i_clk),
@@ -945,13 +943,12 @@ module dgn_lock
                    take_wait |-> !searching_r[ADDR_W'(wait_due_entry.channel)]);
 
   a_wait_behind_deferred :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   take_deferred |-> !(|wait_head_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_deferred |-> !(|wait_head_hit));
 
   a_wait_one_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   take_wait |-> $countones(wait_in_order(wait_valid_r, wait_r,
-                                                          wait_due_entry.channel)) == 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_wait |-> $countones(
+      wait_in_order(wait_valid_r, wait_r, wait_due_entry.channel)
+  ) == 1);
 
   a_deferred_unheld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,15 +9,15 @@ module dgn_lock_fix
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                         i_start,
-    input logic      [       SEC_W-1:0] i_delta,
+    input logic                               i_start,
+    input logic      [SEC_W-1:0]              i_delta,
     /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and PAIR are used
-    input lock_cfg_t                    i_cfg,
+    input lock_cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [1:0][  SEC_W-1:0] i_sec_idx,
-    input logic      [1:0][INTEG_W-1:0] i_integ_cnt,
+    input logic      [      1:0][  SEC_W-1:0] i_sec_idx,
+    input logic      [      1:0][INTEG_W-1:0] i_integ_cnt,
 
-    output logic                       o_done,
+    output logic                    o_done,
     output logic [1:0][  SEC_W-1:0] o_sec_idx,
     output logic [1:0][INTEG_W-1:0] o_integ_cnt
 );
@@ -30,18 +30,18 @@ module dgn_lock_fix
   // The parent holds the settings and indices steady from i_start until
   // o_done, when the corrected indices are valid for one clock. A divisor of
   // zero leaves the correction itself as its remainder.
-  logic               busy_r;
-  logic               wrap_r;
-  logic [ STEP_W-1:0] step_r;
-  logic [  SEC_W-1:0] delta_r;
-  logic [  SEC_W-1:0] bits_r;
+  logic                busy_r;
+  logic                wrap_r;
+  logic [  STEP_W-1:0] step_r;
+  logic [   SEC_W-1:0] delta_r;
+  logic [   SEC_W-1:0] bits_r;
   logic [SECLEN_W-1:0] rem_s1_r;
-  logic [  INTEG_W:0] rem_m_r;
-  logic [  INTEG_W:0] rem_d_r;
+  logic [   INTEG_W:0] rem_m_r;
+  logic [   INTEG_W:0] rem_d_r;
 
-  logic [SECLEN_W:0] shift_s1;
-  logic [INTEG_W+1:0] shift_m;
-  logic [INTEG_W+1:0] shift_d;
+  logic [  SECLEN_W:0] shift_s1;
+  logic [ INTEG_W+1:0] shift_m;
+  logic [ INTEG_W+1:0] shift_d;
 
   assign shift_s1 = {rem_s1_r, bits_r[SEC_W-1]};
   assign shift_m  = {rem_m_r, bits_r[SEC_W-1]};
@@ -75,7 +75,7 @@ module dgn_lock_fix
       rem_m_r  <= '0;
       rem_d_r  <= '0;
     end else if (busy_r) begin
-      bits_r   <= bits_r << 1;
+      bits_r <= bits_r << 1;
       rem_s1_r <= SECLEN_W'((shift_s1 >= (SECLEN_W + 1)'(i_cfg.sec_len1)) ?
                             shift_s1 - (SECLEN_W + 1)'(i_cfg.sec_len1) : shift_s1);
       rem_m_r  <= (INTEG_W + 1)'((shift_m >= (INTEG_W + 2)'(i_cfg.integ)) ?
@@ -88,8 +88,8 @@ module dgn_lock_fix
   // ---------------------------------------------------------------------------
   // Corrected indices, each below its length
   // ---------------------------------------------------------------------------
-  logic [SECLEN_W:0] sum_s0;
-  logic [SECLEN_W:0] sum_s1;
+  logic [ SECLEN_W:0] sum_s0;
+  logic [ SECLEN_W:0] sum_s1;
   logic [INTEG_W+1:0] sum_m;
   logic [INTEG_W+1:0] sum_d;
 
@@ -103,7 +103,7 @@ module dgn_lock_fix
                            sum_s0 - (SECLEN_W + 1)'(i_cfg.sec_len) : sum_s0);
     o_integ_cnt[0] = INTEG_W'((sum_m >= (INTEG_W + 2)'(i_cfg.integ)) ?
                              sum_m - (INTEG_W + 2)'(i_cfg.integ) : sum_m);
-    o_sec_idx[1]   = i_sec_idx[1];
+    o_sec_idx[1] = i_sec_idx[1];
     o_integ_cnt[1] = i_integ_cnt[1];
     if (i_cfg.pair) begin
       o_sec_idx[1]   = SEC_W'((sum_s1 >= (SECLEN_W + 1)'(i_cfg.sec_len1)) ?

@@ -57,7 +57,7 @@ module dgn_lock_sync
   blk_t                                 dump_block;
 
   assign last_sample = i_ev.sidx - 1'b1;
-  assign dump_block  = BLK_W'(last_sample >> $clog2(BLOCK_SAMPLES));
+  assign dump_block = BLK_W'(last_sample >> $clog2(BLOCK_SAMPLES));
 
   assign last_index = SEC_W'(i_cfg.sec_len - 1'b1);
   assign sign_next = (st_r.sign_last == last_index) ? '0 : st_r.sign_last + 1'b1;
