@@ -48,13 +48,15 @@ a blocked channel waits while the queue of deferred events is full, and any
 other event waits while the queue of held dumps is full. While the queue of
 held dumps is full, no event and no deferred event is handled, but an event
 of a blocked channel can still be deferred. At the top level only events of
-the same block can be deferred behind a held dump, because the channel's
-next block waits for the loop result of the held dump. These are a tick
-latch and a data dump, and further pilot dumps when the code period is
-shorter than a block.
+one block of each session can be deferred behind a held dump, because the
+channel's next block waits for the loop results of the dumps of its block
+before. These are a tick latch and a data dump, and further pilot dumps when
+the code period is shorter than a block. A new session's block is
+dispatched without waiting for the old session's results, so its events are
+deferred behind a waiting START.
 
 Only events whose session equals the channel's session, as set by the last
-START broadcast, change the state. An event of another session leaves the
+START broadcast to take effect, change the state. An event of another session leaves the
 state unchanged. A dump or tick of another session is passed on with every
 lock field zero, and a data dump of another session is dropped.
 
