@@ -632,9 +632,8 @@ block boundary: at once when the channel is not in flight, otherwise right
 after its lane's write-back. A command therefore waits at most one block's
 processing, including when the channel's stream has stopped and when the
 channel is blocked in the lock unit. The one exception is a START or
-CONFIGURE for a blocked channel while eight broadcasts already wait in the
-lock unit, which waits until one of them takes effect (see lock unit
-operation). While a
+CONFIGURE while eight broadcasts already wait in the lock unit, which waits
+until one of them takes effect (see lock unit operation). While a
 command for a channel waits at the head of the queue, the channel's next
 block is not dispatched.
 

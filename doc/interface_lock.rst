@@ -37,10 +37,9 @@ it are deferred behind it. The held and deferred events of the old session
 are therefore handled with the old session's state and settings, and the
 events of the new session with the new ones. Broadcasts of one channel take
 effect in the order they came in, and broadcasts and events of other
-channels pass them. While eight broadcasts wait, a further START or
-CONFIGURE for a blocked channel is held at the input until one of them takes
-effect, and the other requests are handled meanwhile. STOP and NCO_WRITE are
-never held.
+channels pass them. While eight broadcasts wait, every further START or
+CONFIGURE is held at the input until one of them takes effect, and the other
+requests are handled meanwhile. STOP and NCO_WRITE are never held.
 
 Apart from the time the unit spends on other requests, an event waits at the
 head of the event queue only in two cases. An event of

@@ -186,9 +186,12 @@ module dgn_lock
   // waiting broadcast is blocked. Its events go to the deferred queue so that
   // the events behind them pass. Its START and CONFIGURE go to the waiting
   // store, because the held and deferred events still belong to the session
-  // they end, and the command queue goes on.
+  // they end, and the command queue goes on. With the store full every START
+  // and CONFIGURE waits at the input, so that the input's turn does not
+  // depend on the channel lookup, which lies on the path to o_ev_ready.
   logic accepting;
   logic chctl_blocked;
+  logic chctl_session_op;
   logic chctl_waits;
   logic chctl_in;
   logic take_chctl;
@@ -210,15 +213,16 @@ module dgn_lock
   // nothing is accepted in reset or in the first clock after it
   assign accepting = i_rst_n && run_r && (state_r == S_IDLE);
   assign chctl_blocked = blocked[ADDR_W'(i_chctl.channel)] || (|wait_in_hit);
-  assign chctl_waits = chctl_blocked && (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
-  assign chctl_in = i_chctl_valid && (!chctl_waits || wait_room);
+  assign chctl_session_op = (i_chctl.op == CMD_START || i_chctl.op == CMD_CONFIGURE);
+  assign chctl_waits = chctl_blocked && chctl_session_op;
+  assign chctl_in = i_chctl_valid && (!chctl_session_op || wait_room);
   assign later = !chctl_in && !wait_any_due;
   assign deferred_ready = defer_valid && !searching_r[ADDR_W'(defer_head.channel)] &&
                           !wait_head_first && park_room;
   assign event_blocked = blocked[ADDR_W'(i_ev.channel)] || (|wait_ev_hit);
   assign event_turn = accepting && later && !result_valid_r && !deferred_ready && i_ev_valid;
-  assign take_chctl = accepting && i_chctl_valid && !chctl_waits;
-  assign take_store = accepting && i_chctl_valid && chctl_waits && wait_room;
+  assign take_chctl = accepting && chctl_in && !chctl_waits;
+  assign take_store = accepting && chctl_in && chctl_waits;
   assign take_wait = accepting && !chctl_in && wait_any_due;
   assign take_resume = accepting && later && result_valid_r;
   assign take_deferred = accepting && later && !result_valid_r && deferred_ready;
