@@ -30,13 +30,18 @@ module dgn_acq_in_chain
 );
 
   localparam int LANES_N = BEAT_SAMPLES;
-  localparam int MIX_W = 7;  // mixed component, |y| <= 32
+  localparam int LEVEL_W = RF_BITS + 1;  // 2y + 1 of a stream sample
+  localparam int LEVEL_MAX = (1 << RF_BITS) - 1;
+  localparam int MIX_W = 7;  // mixed level, up to 3 x 15 in half LSBs
+  localparam int MIX_MAX = 3 * LEVEL_MAX;
+  localparam int SHIFT_W = 5;  // SHIFT + 1, 1 to 16
   localparam int PREFIX_W = MIX_W + 2;
   localparam int POINT_SUM_W = 32;
   localparam int RHO_W = 32;
   localparam int RHO_ACC_W = RHO_W + 3;
   localparam int CLAMP = 127;
 
+  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [MIX_W-1:0] mix_t;
   typedef logic signed [PREFIX_W-1:0] prefix_t;
   typedef logic signed [POINT_SUM_W-1:0] sum_t;
@@ -45,10 +50,10 @@ module dgn_acq_in_chain
   // Settings
   // ---------------------------------------------------------------------------
   // Multiples of the center frequency and ratio for the lanes of a beat
-  logic [LANES_N:0][         31:0] center_mul_r;
-  logic [LANES_N:0][RHO_ACC_W-1:0] ratio_mul_r;
-  logic [      3:0]                shift_r;
-  logic [     31:0]                round_r;
+  logic [  LANES_N:0][         31:0] center_mul_r;
+  logic [  LANES_N:0][RHO_ACC_W-1:0] ratio_mul_r;
+  logic [SHIFT_W-1:0]                shift_r;
+  logic [       31:0]                round_r;
 
   always_ff @(posedge i_clk) begin
     if (i_restart) begin
@@ -56,8 +61,8 @@ module dgn_acq_in_chain
         center_mul_r[m] <= i_center * 32'(m);
         ratio_mul_r[m]  <= RHO_ACC_W'(i_ratio) * RHO_ACC_W'(m);
       end
-      shift_r <= i_shift;
-      round_r <= (i_shift == '0) ? '0 : 32'(1) << (i_shift - 1'b1);
+      shift_r <= SHIFT_W'(i_shift) + 1'b1;
+      round_r <= 32'(1) << i_shift;
     end
   end
 
@@ -65,7 +70,8 @@ module dgn_acq_in_chain
   // Mixer
   // ---------------------------------------------------------------------------
   // Lane l of the first beat is sample l - s0_lane, so the phase starts at
-  // -s0_lane * center and every lane adds its own multiple.
+  // -s0_lane * center and every lane adds its own multiple. Stream sample y
+  // enters as its level 2y + 1 in half LSBs.
   logic [       31:0]       theta_r;
   logic [LANES_N-1:0][31:0] theta;
   mix_t [LANES_N-1:0]       mix_i;
@@ -76,12 +82,16 @@ module dgn_acq_in_chain
       logic [2:0] k;
       logic signed [2:0] c;
       logic signed [2:0] s;
+      level_t level_i;
+      level_t level_q;
       theta[l] = theta_r + center_mul_r[l];
       k        = theta[l][31:29];
       c        = phase_cos(k);
       s        = phase_sin(k);
-      mix_i[l] = mix_t'(i_beat[l].i) * mix_t'(c) + mix_t'(i_beat[l].q) * mix_t'(s);
-      mix_q[l] = mix_t'(i_beat[l].q) * mix_t'(c) - mix_t'(i_beat[l].i) * mix_t'(s);
+      level_i  = {i_beat[l].i, 1'b1};
+      level_q  = {i_beat[l].q, 1'b1};
+      mix_i[l] = mix_t'(level_i) * mix_t'(c) + mix_t'(level_q) * mix_t'(s);
+      mix_q[l] = mix_t'(level_q) * mix_t'(c) - mix_t'(level_i) * mix_t'(s);
     end
   end
 
@@ -262,6 +272,8 @@ module dgn_acq_in_chain
   // ---------------------------------------------------------------------------
   // Requantizer
   // ---------------------------------------------------------------------------
+  // Point sums are in half LSBs, so the shift is SHIFT + 1 and the rounding
+  // term 2^SHIFT, which leaves points in LSBs.
   sum_t [LANES_N-1:0] shifted_i;
   sum_t [LANES_N-1:0] shifted_q;
 
@@ -336,6 +348,11 @@ module dgn_acq_in_chain
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  initial begin
+    assert (MIX_MAX < (1 << (MIX_W - 1)) && LANES_N * MIX_MAX < (1 << (PREFIX_W - 1)))
+    else $fatal(1, "dgn_acq_in_chain: mixer or prefix width too small");
+  end
+
   a_mask_suffix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_beat_valid |-> i_beat_mask[LANES_N-1] && (i_beat_mask & (i_beat_mask - 1'b1)) ==

@@ -33,38 +33,44 @@ module dgn_fe_stream
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int MIX_W = SAMPLE_BITS + 3;  // I*C + Q*S, |C|,|S| <= 2
+  localparam int LEVEL_W = SAMPLE_BITS + 1;  // 2x + 1, odd, or 0 when blanked
+  localparam int MIX_W = SAMPLE_BITS + 3;  // u*C + u*S, |C| + |S| = 3
   localparam int ACC_W = MIX_W + 3;  // sum of up to 8
-  localparam int ROUND_W = 18;  // ACC_W plus the largest rounding term
+  localparam int SHIFT_W = 5;  // SHIFT + 1, 1 to 16
   localparam int START_ALIGN = 3;  // start index is a multiple of 8
+  localparam int LEVEL_MAX = (1 << SAMPLE_BITS) - 1;
+  localparam int MIX_MAX = 3 * LEVEL_MAX;
 
-  localparam logic signed [ROUND_W-1:0] SAT_MAX = ROUND_W'((1 << (SAMPLE_BITS - 1)) - 1);
-  localparam logic signed [ROUND_W-1:0] SAT_MIN = -ROUND_W'(1 << (SAMPLE_BITS - 1));
+  localparam logic signed [ACC_W-1:0] SAT_MAX = ACC_W'((1 << (SAMPLE_BITS - 1)) - 1);
+  localparam logic signed [ACC_W-1:0] SAT_MIN = -ACC_W'(1 << (SAMPLE_BITS - 1));
 
+  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [MIX_W-1:0] mix_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // ---------------------------------------------------------------------------
   // Start, stop and mixer
   // ---------------------------------------------------------------------------
-  logic        running_r;
-  logic        mix_en_r;
-  logic [ 1:0] decim_r;
-  logic [ 3:0] shift_r;
-  logic [31:0] phase_r;
+  logic                 running_r;
+  logic                 mix_en_r;
+  logic   [        1:0] decim_r;
+  logic   [SHIFT_W-1:0] shift_r;
+  logic   [       31:0] phase_r;
 
-  logic        start_now;
-  logic        stop_now;
-  logic        take;
-  logic        mix_en;
-  logic [31:0] phase;
-  logic [ 2:0] phase_k;
-  mix_t        raw_i;
-  mix_t        raw_q;
-  mix_t        table_cos;
-  mix_t        table_sin;
-  mix_t        mixed_i;
-  mix_t        mixed_q;
+  logic                 start_now;
+  logic                 stop_now;
+  logic                 take;
+  logic                 mix_en;
+  logic   [       31:0] phase;
+  logic   [        2:0] phase_k;
+  level_t               level_i;
+  level_t               level_q;
+  mix_t                 raw_i;
+  mix_t                 raw_q;
+  mix_t                 table_cos;
+  mix_t                 table_sin;
+  mix_t                 mixed_i;
+  mix_t                 mixed_q;
 
   assign start_now = i_valid && i_cfg.enable && !running_r && (i_index[START_ALIGN-1:0] == '0);
   assign stop_now  = running_r && !i_cfg.enable;
@@ -73,8 +79,11 @@ module dgn_fe_stream
   assign phase     = start_now ? i_cfg.mix_phase : phase_r;
   assign phase_k   = phase[31:29];
 
-  assign raw_i     = MIX_W'(signed'(i_i));
-  assign raw_q     = MIX_W'(signed'(i_q));
+  // Raw code x stands for the converter level x + 1/2, carried in half LSBs
+  assign level_i   = i_blanked ? '0 : {i_i, 1'b1};
+  assign level_q   = i_blanked ? '0 : {i_q, 1'b1};
+  assign raw_i     = MIX_W'(level_i);
+  assign raw_q     = MIX_W'(level_q);
   assign table_cos = MIX_W'(phase_cos(phase_k));
   assign table_sin = MIX_W'(phase_sin(phase_k));
 
@@ -111,12 +120,13 @@ module dgn_fe_stream
 
   assign o_blank_count = blank_count_r;
 
-  // Settings are frozen at the start, and S_MIX_RATE applies per instant
+  // Settings are frozen at the start, and S_MIX_RATE applies per instant.
+  // Level sums are in half LSBs, so the requantizer shifts by one more bit.
   always_ff @(posedge i_clk) begin
     if (start_now) begin
       mix_en_r <= i_cfg.mix_en;
       decim_r  <= i_cfg.decim_log2;
-      shift_r  <= i_cfg.shift;
+      shift_r  <= SHIFT_W'(i_cfg.shift) + 1'b1;
     end
     if (take) begin
       phase_r <= phase + i_cfg.mix_rate;
@@ -223,13 +233,10 @@ module dgn_fe_stream
     end
   end
 
-  function automatic logic [SAMPLE_BITS-1:0] requantize(input acc_t value, input logic [3:0] shift);
-    logic signed [ROUND_W-1:0] wide;
-    logic signed [ROUND_W-1:0] half;
-    logic signed [ROUND_W-1:0] scaled;
-    wide   = ROUND_W'(value);
-    half   = (shift == '0) ? '0 : ROUND_W'(1) <<< (shift - 1'b1);
-    scaled = (wide + half) >>> shift;
+  function automatic logic [SAMPLE_BITS-1:0] requantize(input acc_t value,
+                                                        input logic [SHIFT_W-1:0] shift);
+    acc_t scaled;
+    scaled = value >>> shift;
     if (scaled > SAT_MAX) begin
       scaled = SAT_MAX;
     end else if (scaled < SAT_MIN) begin
@@ -291,6 +298,11 @@ module dgn_fe_stream
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  initial begin
+    assert (MIX_MAX < (1 << (MIX_W - 1)) && 8 * MIX_MAX < (1 << (ACC_W - 1)))
+    else $fatal(1, "dgn_fe_stream: mixer or accumulator width too small");
+  end
+
   a_start_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start_now |-> i_index[START_ALIGN-1:0] == '0)
@@ -299,6 +311,12 @@ module dgn_fe_stream
   a_start_not_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_start_r && out_stop_r))
   else $error("dgn_fe_stream: start and stop in one cycle");
+
+  a_mix_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> mixed_i <= MIX_W'(MIX_MAX) && mixed_i >= -MIX_W'(MIX_MAX)
+      && mixed_q <= MIX_W'(MIX_MAX) && mixed_q >= -MIX_W'(MIX_MAX))
+  else $error("dgn_fe_stream: mixed level beyond the mixer width");
 
   a_sample_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,8 +13,9 @@ package dgn_lane_pkg;
   localparam int EV_FIFO = EV_CREDITS - 1;  // lane event FIFO depth
   localparam int EV_CREDIT_W = 3;
   localparam int EV_GAP = 3;  // clocks between beats with events
-  localparam int PART_W = 10;  // partial sum of one beat
-  localparam int WIPE_W = 7;  // wiped-off sample component
+  localparam int PART_W = 10;  // partial sum of one beat, up to 4 x 45
+  localparam int WIPE_W = 7;  // wiped-off level, up to 3 x 15 in half LSBs
+  localparam int WIPE_MAX = 3 * ((1 << RF_BITS) - 1);
   localparam int KPROD_W = 33;  // subcarrier product, modulo 2^33
   localparam int KOFFSET_LSB = 22;  // tap offsets are multiples of 2^22
   localparam int KHIGH_W = KPROD_W - KOFFSET_LSB;

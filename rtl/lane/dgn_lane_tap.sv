@@ -62,11 +62,11 @@ module dgn_lane_tap
       logic signed [WIPE_W-1:0] sq;
       logic        [       2:0] prompt_idx;
 
-      // wipe-off
+      // wipe-off of the levels 2y + 1
       cos_k = phase_cos(i_samp.phase[k]);
       sin_k = phase_sin(i_samp.phase[k]);
-      si    = WIPE_W'(i_samp.samples[k].i);
-      sq    = WIPE_W'(i_samp.samples[k].q);
+      si    = WIPE_W'(signed'({i_samp.samples[k].i, 1'b1}));
+      sq    = WIPE_W'(signed'({i_samp.samples[k].q, 1'b1}));
       wiped[k][1] = WIPE_W'(si * cos_k + sq * sin_k);
       wiped[k][0] = WIPE_W'(sq * cos_k - si * sin_k);
 
@@ -135,6 +135,11 @@ module dgn_lane_tap
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  initial begin
+    assert (WIPE_MAX < (1 << (WIPE_W - 1)) && BEAT_SAMPLES * WIPE_MAX < (1 << (PART_W - 1)))
+    else $fatal(1, "dgn_lane_tap: wipe-off or partial sum width too small");
+  end
+
   a_spacing_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> i_spacing1[i_samp.set] <= SPACING_W'(1024)

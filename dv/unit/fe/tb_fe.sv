@@ -250,13 +250,16 @@ module tb_fe #(
   beat_t beats[$];           // accepted beats not yet seen at the index port
   int    pb_percent;
   longint beats_accepted;
+  bit    pb_fixed;           // offer the constant beat below
+  parts_t pb_fixed_i;
+  parts_t pb_fixed_q;
 
   always @(posedge clk) begin
     if (!(pb_valid && !pb_ready)) begin
       if ($urandom_range(99) < pb_percent) begin
         pb_valid <= 1'b1;
-        pb_i     <= parts_t'($urandom);
-        pb_q     <= parts_t'($urandom);
+        pb_i     <= pb_fixed ? pb_fixed_i : parts_t'($urandom);
+        pb_q     <= pb_fixed ? pb_fixed_q : parts_t'($urandom);
       end else begin
         pb_valid <= 1'b0;
         pb_i     <= parts_t'($urandom);
@@ -491,8 +494,9 @@ module tb_fe #(
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
-  // Written from the block specification: phase table, mixing, integrate and
-  // dump aligned to the start index, rounding half up and saturation.
+  // Written from the block specification: converter levels in half LSBs,
+  // phase table, mixing, integrate and dump aligned to the start index, the
+  // requantizer's floor shift and saturation.
   function automatic int table_c(input int k);
     int values[8] = '{2, 1, -1, -2, -2, -1, 1, 2};
     return values[k];
@@ -510,8 +514,7 @@ module tb_fe #(
   function automatic int requant(input int x, input int sh);
     int y;
     int limit;
-    if (sh == 0) y = x;
-    else y = (x + (1 << (sh - 1))) >>> sh;
+    y = x >>> (sh + 1);
     limit = 1 << (SAMPLE_BITS - 1);
     if (y > limit - 1) y = limit - 1;
     if (y < -limit) y = -limit;
@@ -606,8 +609,8 @@ module tb_fe #(
       int raw_q;
       int mi;
       int mq;
-      raw_i = blanked ? 0 : to_signed(int'(ip[s]), SAMPLE_BITS);
-      raw_q = blanked ? 0 : to_signed(int'(qp[s]), SAMPLE_BITS);
+      raw_i = blanked ? 0 : 2 * to_signed(int'(ip[s]), SAMPLE_BITS) + 1;
+      raw_q = blanked ? 0 : 2 * to_signed(int'(qp[s]), SAMPLE_BITS) + 1;
       if (state[s].mix_en) begin
         int k;
         k  = int'(state[s].phase[31:29]);
@@ -962,6 +965,64 @@ module tb_fe #(
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
+  // Constant codes 0 and -1 (levels +1/2 and -1/2) mixed with one phase step
+  // per instant, d = 1 and SHIFT = 0. The stream sample y is then the mixed
+  // level exactly, so the levels 2y + 1 of every eight consecutive samples
+  // sum to zero.
+  localparam logic [31:0] LEVELS_RATE = 32'h2000_0000;
+
+  task automatic run_levels();
+    source       <= 1'b1;
+    backpressure <= 1'b0;
+    pb_fixed   = 1'b1;
+    pb_percent = 70;
+    for (int s = 0; s < STREAMS; s++) begin
+      pb_fixed_i[s] = s[0] ? '1 : '0;
+      pb_fixed_q[s] = s[1] ? '1 : '0;
+    end
+    clocks(10);
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg_t c;
+      c           = '0;
+      c.enable    = 1'b1;
+      c.mix_en    = 1'b1;
+      c.mix_rate  = LEVELS_RATE;
+      c.mix_phase = $urandom;
+      cfg[s] <= c;
+    end
+    clocks(3000);
+  endtask
+
+  task automatic check_levels();
+    for (int s = 0; s < STREAMS; s++) begin
+      int level_i[$];
+      int level_q[$];
+      int windows;
+      foreach (outputs[s][n]) begin
+        if (outputs[s][n].marker) fail($sformatf("stream %0d reset in the levels test", s));
+        level_i.push_back(2 * int'(signed'(outputs[s][n].value.i)) + 1);
+        level_q.push_back(2 * int'(signed'(outputs[s][n].value.q)) + 1);
+      end
+      windows = 0;
+      for (int n = 0; n + 8 <= level_i.size(); n++) begin
+        int sum_i;
+        int sum_q;
+        sum_i = 0;
+        sum_q = 0;
+        for (int k = 0; k < 8; k++) begin
+          sum_i += level_i[n+k];
+          sum_q += level_q[n+k];
+        end
+        if (sum_i != 0 || sum_q != 0) begin
+          fail($sformatf("stream %0d samples %0d to %0d: level sums %0d, %0d over a phase cycle",
+                         s, n, n + 7, sum_i, sum_q));
+        end
+        windows++;
+      end
+      if (windows < 1000) fail($sformatf("stream %0d: only %0d phase cycles checked", s, windows));
+    end
+  endtask
+
   task automatic run_playback();
     source       <= 1'b1;
     backpressure <= 1'b0;
@@ -1448,6 +1509,7 @@ module tb_fe #(
     srst_n_prev      = 1'b0;
     sample_resets    = 0;
     beats_accepted   = 0;
+    pb_fixed         = 1'b0;
     samples_compared = 0;
     flagged_instants = 0;
     flagged_checked  = 0;
@@ -1486,6 +1548,7 @@ module tb_fe #(
         run_reset_pairs();
       end
       "strobes":  run_strobes();
+      "levels":   run_levels();
       default: fail({"unknown test ", test_name});
     endcase
     pb_percent = 0;
@@ -1505,6 +1568,7 @@ module tb_fe #(
                        flagged_checked, flagged_instants));
       end
     end
+    if (test_name == "levels") check_levels();
     run_model();
     run_hist_model();
     if (test_name == "reset_pairs") begin

@@ -15,6 +15,9 @@ $(eval $(call verilator_run,fe_blank,fe,24,+TEST=blank))
 $(eval $(call verilator_run,fe_hist,fe,25,+TEST=hist))
 $(eval $(call verilator_run,fe_hist_sb2,fe_sb2,26,+TEST=hist))
 
+# Constant codes 0 and -1 mixed over whole phase cycles give zero mean levels
+$(eval $(call verilator_run,fe_mix_levels,fe,20,+TEST=levels))
+
 # Strobe of every RF instant, first ones after resets, gaps, both stream paths
 $(eval $(call verilator_run,fe_strobes,fe,29,+TEST=strobes))
 $(eval $(call verilator_run,fe_strobes_sb2,fe_sb2,30,+TEST=strobes))

@@ -151,6 +151,8 @@ module tb_lane;
   int          ring_gap_pct;
   int          total_events;
   int          dump_pos_hits[4];
+  int          level_pairs[$];      // first channel of each pair, the second is one above
+  event_t      level_dumps[int][$];
   int          tick_pos_hits[4];
   int          edge_hits;
 
@@ -477,6 +479,36 @@ module tb_lane;
           t.m.tick_step = 1024 + urandom(0, 3);
         end
       end
+      "levels": begin
+        // Channels alike but for their streams, whose constant samples have
+        // levels of opposite sign, give opposite sums on every tap but AUX
+        // (the noise register starts from the channel number).
+        fixed_sample[0] = 8'hFF;  // codes -1, -1
+        fixed_sample[1] = 8'h00;  // codes 0, 0
+        fixed_sample[2] = 8'hE1;  // codes -2, 1
+        fixed_sample[3] = 8'h1E;  // codes 1, -2
+        for (int pair = 0; pair < 4; pair++) begin
+          ch_cfg_t cfg = base_cfg(1023);
+          tb_chan a;
+          tb_chan b;
+          int ch = 120 + 2 * pair;
+          int unsigned code_rate = 32'(urandom(64'd2_000_000_000, 64'd4_000_000_000));
+          cfg.integ   = 1;
+          cfg.comp[0] = lfsr_ca(pair + 1, 20, 1'b1);
+          cfg.stream  = stream_t'(2 * (pair % 2));
+          a = add_chan(ch, cfg, 16, code_rate, 0);
+          cfg.stream  = stream_t'(2 * (pair % 2) + 1);
+          b = add_chan(ch + 1, cfg, 16, code_rate, 0);
+          b.m.carr    = a.m.carr;
+          b.m.rate    = a.m.rate;
+          b.m.frac    = a.m.frac;
+          b.m.chip    = a.m.chip;
+          b.m.sec     = a.m.sec;
+          b.m.integ   = a.m.integ;
+          b.ctx.arch.start_state = a.ctx.arch.start_state;
+          level_pairs.push_back(ch);
+        end
+      end
       "tick_sweep": begin
         for (int ch = 0; ch < 5; ch++) begin
           ch_cfg_t cfg = base_cfg(1023);
@@ -723,6 +755,7 @@ module tb_lane;
     total_events++;
     if ($test$plusargs("trace")) $display("ev ch %0d kind %0d sidx %0d", got.channel, got.kind, got.sidx);
     if (got.kind == EV_DUMP) dump_pos_hits[got.sidx[1:0]]++;
+    if (got.kind == EV_DUMP && test_name == "levels") level_dumps[int'(got.channel)].push_back(got);
     if (got.kind == EV_TICK) tick_pos_hits[got.sidx[1:0]]++;
     if (got.kind == EV_DUMP && got.sidx[9:0] inside {10'd0, 10'd1023}) edge_hits++;
     if (got !== want) begin
@@ -935,6 +968,45 @@ module tb_lane;
       $display("event record waited %0d clocks on a full FIFO", record_waits);
       if (record_waits == 0) begin
         $display("ERROR: the event FIFO never filled behind a staged record");
+        errors++;
+      end
+    end
+    if (test_name == "levels") begin
+      int nonzero;
+      int compared;
+      nonzero  = 0;
+      compared = 0;
+      foreach (level_pairs[n]) begin
+        int ch;
+        ch = level_pairs[n];
+        if (!level_dumps.exists(ch) || !level_dumps.exists(ch + 1)
+            || level_dumps[ch].size() != level_dumps[ch + 1].size()) begin
+          $display("ERROR: channels %0d and %0d dumped unequal counts %0d, %0d", ch, ch + 1,
+                   level_dumps[ch].size(), level_dumps[ch + 1].size());
+          errors++;
+          continue;
+        end
+        foreach (level_dumps[ch][d]) begin
+          event_t a;
+          event_t b;
+          a = level_dumps[ch][d];
+          b = level_dumps[ch + 1][d];
+          for (int tap = 0; tap < 6; tap++) begin
+            if (tap == TAP_AUX) continue;
+            if (a.sums[tap].i != -b.sums[tap].i || a.sums[tap].q != -b.sums[tap].q) begin
+              $display("ERROR: channels %0d/%0d dump %0d tap %0d sums %0d,%0d and %0d,%0d", ch,
+                       ch + 1, d, tap, a.sums[tap].i, a.sums[tap].q, b.sums[tap].i,
+                       b.sums[tap].q);
+              errors++;
+            end
+          end
+          if (a.sums[TAP_P].i != 0 || a.sums[TAP_P].q != 0) nonzero++;
+          compared++;
+        end
+      end
+      $display("levels: %0d dump pairs compared, %0d with a nonzero prompt", compared, nonzero);
+      if (compared < 20 || 2 * nonzero < compared) begin
+        $display("ERROR: too few dumps with a nonzero prompt");
         errors++;
       end
     end

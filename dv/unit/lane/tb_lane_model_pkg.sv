@@ -15,9 +15,13 @@ package tb_lane_model_pkg;
   // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
+  // Streams that carry one constant sample, 4-bit I and Q
+  logic [7:0] fixed_sample[int];
+
   // Deterministic sample of a stream at a stream sample index, 4-bit I and Q
   function automatic logic [7:0] sample_at(input int stream, input longint unsigned sidx);
     longint unsigned x;
+    if (fixed_sample.exists(stream)) return fixed_sample[stream];
     x = sidx * 64'h9E3779B97F4A7C15 + 64'(stream) * 64'hC2B2AE3D27D4EB4F + 64'h165667B19E3779F9;
     x = x ^ (x >> 29);
     x = x * 64'hBF58476D1CE4E5B9;
@@ -341,8 +345,9 @@ package tb_lane_model_pkg;
       for (int n = 0; n < 1024; n++) begin
         longint unsigned sidx = block * 1024 + longint'(n);
         logic [7:0] raw = sample_at(int'(cfg.stream), sidx);
-        int si = int'(signed'(raw[7:4]));
-        int sq = int'(signed'(raw[3:0]));
+        // levels 2y + 1 in half LSBs
+        int si = 2 * int'(signed'(raw[7:4])) + 1;
+        int sq = 2 * int'(signed'(raw[3:0])) + 1;
         int k = int'(carr[31:29]);
         int iw = si * table_c(k) + sq * table_s(k);
         int qw = sq * table_c(k) - si * table_s(k);

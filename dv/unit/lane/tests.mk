@@ -17,6 +17,7 @@ $(eval $(call verilator_run,lane_stale,lane,38,+test=stale +seed=38))
 $(eval $(call verilator_run,lane_tick_sweep,lane,39,+test=tick_sweep +seed=39))
 $(eval $(call verilator_run,lane_reset,lane,40,+test=reset +seed=40))
 $(eval $(call verilator_run,lane_event_stall,lane,45,+test=event_stall +seed=45))
+$(eval $(call verilator_run,lane_levels,lane,46,+test=levels +seed=46))
 
 EVQ_SOURCES := rtl/common/common.f rtl/lane/evq.f dv/unit/lane/tb_evq.sv
 
