@@ -260,14 +260,17 @@ histograms are taken from the raw samples, before blanking. The raw sample
 (I, Q) is SAMPLE_BITS two's complement. The magnitude of a raw code x is
 ``m(x) = x`` for x >= 0 and ``m(x) = -1 - x`` for x < 0, so a code is a sign
 and a magnitude from 0 to ``2^(SAMPLE_BITS-1) - 1`` (the converter levels
-``+-(2m + 1)/2``).
+``+-(2m + 1)/2``). Code x therefore stands for the level ``x + 1/2`` LSB.
+Blanking and the bit histograms work on the codes. The mixer, the decimator
+and the requantizer work on the levels in units of half an LSB, ``u = 2x + 1``,
+which is always odd.
 
 Pulse blanking. The blanker of each stream runs on every instant taken by the
 core since core reset, whatever the stream's other settings. An instant is a
 detection when ``m(I) + m(Q) >= BLANK_CTRL.THRESHOLD``. Instant k is blanked
 when a detection j lies in ``k - POST <= j <= k + PRE``, with PRE (0 to 15)
-and POST (0 to 65,535) from BLANK_EXT. The raw sample of a blanked instant is
-replaced by (0, 0) before the mixer.
+and POST (0 to 65,535) from BLANK_EXT. A blanked instant enters the mixer
+as the level (0, 0).
 
 With BLANK_CTRL.ENABLE = 0 nothing is blanked and the stream datapath takes
 each instant in the clock in which the core takes it. With ENABLE = 1 a delay
@@ -311,10 +314,10 @@ bits 15:0 for even m and 31:16 for odd m. HIST_NEG holds the negative codes of
 I in bits 15:0 and of Q in bits 31:16. Words and halves of magnitudes that
 SAMPLE_BITS does not reach read as zero.
 
-Mixer. With S_CTRL.MIX_EN = 0 the mixed sample equals the raw sample. With
-MIX_EN = 1 the stream keeps a 32-bit phase p, loaded with S_MIX_PHASE when the
-stream starts. The mixed sample of an instant is
-``Im = I*C[k] + Q*S[k]`` and ``Qm = Q*C[k] - I*S[k]`` with ``k = p[31:29]``,
+Mixer. With S_CTRL.MIX_EN = 0 the mixed sample equals the level (uI, uQ).
+With MIX_EN = 1 the stream keeps a 32-bit phase p, loaded with S_MIX_PHASE
+when the stream starts. The mixed sample of an instant is
+``Im = uI*C[k] + uQ*S[k]`` and ``Qm = uQ*C[k] - uI*S[k]`` with ``k = p[31:29]``,
 after which ``p = p + S_MIX_RATE`` modulo 2^32. The phase table is the same
 one the lanes use for carrier wipe-off and is given in the table below.
 
@@ -354,10 +357,18 @@ d consecutive mixed samples and outputs the sum once every d instants. The
 groups are aligned so that the first group starts at the stream's start
 index. With d = 1 the mixed sample passes unchanged.
 
-Requantizer. The sum x is shifted right by ``sh = S_CTRL.SHIFT`` with
-rounding half up, ``y = (x + 2^(sh-1)) >>> sh`` for sh > 0 and ``y = x`` for
-sh = 0, and saturated to the SAMPLE_BITS two's complement range. The result
-is the stream sample, and it is written to the ring.
+Requantizer. The level sum L is shifted right arithmetically by one bit more
+than ``sh = S_CTRL.SHIFT``, ``y = L >>> (sh + 1) = floor(L / 2^(sh+1))``,
+with no rounding term, and saturated to the SAMPLE_BITS two's complement
+range. The result is the stream sample, and it is written to the ring. A
+stream sample y is a code in the same sense as a raw code and stands for the
+level ``y + 1/2`` LSB. With MIX_EN = 0, d = 1 and SHIFT = 0 the stream sample
+equals the raw code.
+
+Without mixing, the level sums of a group lie on a grid of half an output
+LSB, so the floor leaves a bias of up to a quarter of an output LSB, and with
+SHIFT = 0 and d = 1 a blanked instant reaches the lanes as the level of code
+0 (+1/2 LSB).
 
 Stream start and stream sample index
 ------------------------------------
@@ -510,9 +521,11 @@ The carrier phase and cycle count of every sample therefore equal the start
 values plus the sum of the programmed rates, bit for bit, across any number
 of blocks and context swaps.
 
-The wiped-off sample of (I, Q) is ``Iw = I*C[k] + Q*S[k]`` and
-``Qw = Q*C[k] - I*S[k]`` with ``k = phi_n[31:29]`` and the phase table of the
-section on the stream datapath. Samples are sign-extended from SAMPLE_BITS.
+Carrier wipe-off works on the level of each stream sample (I, Q) in half
+LSBs, ``vI = 2I + 1`` and ``vQ = 2Q + 1``, with I and Q sign-extended from
+SAMPLE_BITS. The wiped-off sample is ``Iw = vI*C[k] + vQ*S[k]`` and
+``Qw = vQ*C[k] - vI*S[k]`` with ``k = phi_n[31:29]`` and the phase table of
+the section on the stream datapath.
 
 Code NCO
 --------
@@ -566,7 +579,10 @@ Sums
 
 Each tap keeps two 32-bit signed sums, ``SI += Iw * rep`` and
 ``SQ += Qw * rep``, over the samples of one integration, with wrap-around
-arithmetic (the specification's ranges cannot overflow 32 bits). In pair mode
+arithmetic. Every tap, the noise tap included, correlates the wiped-off
+levels, so sums are in half-LSB units. |Iw| and |Qw| are at most 45, so a sum
+cannot overflow in an integration of up to 2^31 / 45 samples (47.7 million,
+0.58 s at 81.84 Msps). In pair mode
 the AUX sums belong to the data integration and the other five to the pilot
 integration. In single mode all six belong to one integration.
 
