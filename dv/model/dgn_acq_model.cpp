@@ -210,8 +210,9 @@ void fft(std::vector<Cplx>& x, int nu, bool inverse, bool half_scale) {
 // =============================================================================
 namespace {
 
+// Sums in half-LSB units, so one bit more of shift
 inline int requantize(int64_t v, int shift) {
-  if (shift > 0) v = (v + (int64_t(1) << (shift - 1))) >> shift;
+  v = (v + (int64_t(1) << shift)) >> (shift + 1);
   return int(std::clamp<int64_t>(v, -127, 127));
 }
 
@@ -231,9 +232,10 @@ std::vector<Point> input_chain(const SampleFn& ring, uint64_t s0, int count, uin
   uint64_t m = 0, point_first = 0;
   while (int(points.size()) < count && m < sample_limit) {
     const Point x = ring(s0 + m);
+    const int li = 2 * x.i + 1, lq = 2 * x.q + 1;
     const unsigned k = theta >> 29;
-    sum_i += x.i * kPhaseCos[k] + x.q * kPhaseSin[k];
-    sum_q += x.q * kPhaseCos[k] - x.i * kPhaseSin[k];
+    sum_i += li * kPhaseCos[k] + lq * kPhaseSin[k];
+    sum_q += lq * kPhaseCos[k] - li * kPhaseSin[k];
     const uint64_t next = uint64_t(rho) + ratio;
     if (next >> 32) {
       points.push_back({requantize(sum_i, shift), requantize(sum_q, shift)});

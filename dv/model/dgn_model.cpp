@@ -239,7 +239,6 @@ void Model::stream_datapath(int s, uint64_t k, Sample raw) {
     auto it = std::lower_bound(st.detections.begin(), st.detections.end(), lo);
     blanked = it != st.detections.end() && *it <= k + st.pre;
   }
-  if (blanked) raw = Sample{};
   if (on_datapath) on_datapath(s, k, blanked);
 
   if (!st.enabled) return;
@@ -256,7 +255,8 @@ void Model::stream_datapath(int s, uint64_t k, Sample raw) {
     ++st.blank_count;
     ++st.blanked_total;
   }
-  int i = raw.i, q = raw.q;
+  // Levels in half-LSB units, zero when blanked
+  int i = blanked ? 0 : 2 * raw.i + 1, q = blanked ? 0 : 2 * raw.q + 1;
   if (st.mix_en) {
     const unsigned ph = st.p >> 29;
     const int im = i * phase_cos(ph) + q * phase_sin(ph);
@@ -268,11 +268,7 @@ void Model::stream_datapath(int s, uint64_t k, Sample raw) {
   st.acc_i += i;
   st.acc_q += q;
   if (++st.acc_n == (1 << st.decim)) {
-    int x = st.acc_i, y = st.acc_q;
-    if (st.shift) {
-      x = (x + (1 << (st.shift - 1))) >> st.shift;
-      y = (y + (1 << (st.shift - 1))) >> st.shift;
-    }
+    const int x = st.acc_i >> (st.shift + 1), y = st.acc_q >> (st.shift + 1);
     st.acc_i = st.acc_q = st.acc_n = 0;
     stream_sample(s, sat(x, p_.sample_bits), sat(y, p_.sample_bits));
   }
@@ -703,8 +699,9 @@ void Model::run_block(int chn) {
     // Wipe-off
     const Sample sm = st.samples[sidx];
     const unsigned k = x.carr_phase >> 29;
-    const int iw = sm.i * phase_cos(k) + sm.q * phase_sin(k);
-    const int qw = sm.q * phase_cos(k) - sm.i * phase_sin(k);
+    const int li = 2 * sm.i + 1, lq = 2 * sm.q + 1;
+    const int iw = li * phase_cos(k) + lq * phase_sin(k);
+    const int qw = lq * phase_cos(k) - li * phase_sin(k);
 
     // Taps
     for (int tap = 0; tap < kTaps; ++tap) {
