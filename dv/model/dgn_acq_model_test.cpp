@@ -310,11 +310,13 @@ void input_cases() {
   auto ring = [&](uint64_t s) { return dgn_acq::Point{xi[s], xq[s]}; };
   std::vector<uint64_t> first;
   auto pts = dgn_acq::input_chain(ring, 0, 4, 0, 0x80000000u, 0, &first);
+  auto level = [](int x) { return 2 * x + 1; };
   bool ok = pts.size() == 4;
   for (int p = 0; p < 4 && ok; ++p) {
     const int a = 2 * p, b = a + 1;
-    ok &= pts[p].i == 2 * xi[a] + xq[a] + 2 * xi[b] + xq[b];
-    ok &= pts[p].q == 2 * xq[a] - xi[a] + 2 * xq[b] - xi[b];
+    const int si = 2 * level(xi[a]) + level(xq[a]) + 2 * level(xi[b]) + level(xq[b]);
+    const int sq = 2 * level(xq[a]) - level(xi[a]) + 2 * level(xq[b]) - level(xi[b]);
+    ok &= pts[p].i == (si + 1) >> 1 && pts[p].q == (sq + 1) >> 1;
     ok &= first[p] == uint64_t(a);
   }
   check(ok, "resampler sums two mixed samples per point at ratio 1/2");
@@ -329,10 +331,10 @@ void input_cases() {
     const int m_first = p == 0 ? 0 : p + 1, m_last = p + 1;
     if (m_last >= 8) break;
     for (int m = m_first; m <= m_last; ++m) {
-      si += xi[m] * kc[m & 7] + xq[m] * ks[m & 7];
-      sq += xq[m] * kc[m & 7] - xi[m] * ks[m & 7];
+      si += level(xi[m]) * kc[m & 7] + level(xq[m]) * ks[m & 7];
+      sq += level(xq[m]) * kc[m & 7] - level(xi[m]) * ks[m & 7];
     }
-    auto rq = [](int v) { return std::clamp((v + 1) >> 1, -127, 127); };
+    auto rq = [](int v) { return std::clamp((v + 2) >> 2, -127, 127); };
     ok &= pts[p].i == rq(si) && pts[p].q == rq(sq);
   }
   check(ok, "mixer phase steps and requantizer rounding at SHIFT 1");
@@ -454,6 +456,7 @@ Synth gps_samples(int prn, double fs, double doppler, double chip0, double cn0, 
   dgn::Params p;
   p.streams = 1;
   dgn::SignalSource src(p, seed, 2.0);
+  src.set_converter_levels(true);
   src.set_sample_rate(fs);
   dgn::SignalSpec g;
   g.primary[0] = dgn::gps_ca_code(prn);
