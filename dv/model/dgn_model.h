@@ -238,6 +238,7 @@ class Model {
   uint32_t channel_start_chip(int c) const { return ch_[c].start_chip; }
   uint32_t channel_start_frac(int c) const { return ch_[c].start_frac; }
   unsigned stream_decim(int s) const { return st_[s].decim; }
+  const std::vector<Sample>& stream_samples(int s) const { return st_[s].samples; }
   uint32_t tick_period() const { return tick_period_; }
 
   // Pulse blanking and bit histograms

@@ -6,6 +6,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -297,6 +298,86 @@ std::vector<Window> windows(const Condition& cond, unsigned first, unsigned coun
   return all;
 }
 
+// Stream samples from the converter levels 2x + 1, or 0 when blanked, against
+// the requantizer floor(L / 2^(SHIFT + 1)) written out here
+void stream_levels() {
+  struct Case {
+    bool mix, blank;
+    unsigned decim, shift;
+    const char* name;
+  };
+  const Case cases[] = {{false, false, 0, 0, "MIX_EN 0, d 1, SHIFT 0"},
+                        {false, false, 2, 2, "MIX_EN 0, d 4, SHIFT 2"},
+                        {true, false, 1, 2, "MIX_EN 1, d 2, SHIFT 2"},
+                        {true, true, 2, 1, "MIX_EN 1, d 4, SHIFT 1, blanking"},
+                        {false, true, 0, 0, "MIX_EN 0, d 1, SHIFT 0, blanking"}};
+  const uint32_t mix_rate = 0x2b3c4d5eu, mix_phase = 0x9e3779b9u;
+  for (const Case& k : cases) {
+    Params p;
+    p.streams = 1;
+    Model m(p);
+    std::mt19937 rng(7);
+    std::map<uint64_t, Sample> raw;
+    std::map<uint64_t, bool> blanked;
+    m.on_datapath = [&](int, uint64_t n, bool b) { blanked[n] = b; };
+    m.reg_write(0x104, mix_rate);
+    m.reg_write(0x108, mix_phase);
+    if (k.blank) {
+      m.reg_write(0xC04, 1u | (2u << 16));
+      m.reg_write(0xC00, 1u | (13u << 8));
+    }
+    m.reg_write(0x100, 1u | (unsigned(k.mix) << 1) | (k.decim << 2) | (k.shift << 4));
+    const uint64_t count = 4096;
+    for (uint64_t n = 0; n < count; ++n) {
+      Sample x;
+      x.i = int8_t(int(rng() % 16) - 8);
+      x.q = int8_t(int(rng() % 16) - 8);
+      raw[n] = x;
+      m.instant(&x);
+    }
+
+    const uint64_t n0 = m.stream_start(0), d = uint64_t(1) << k.decim;
+    const std::vector<Sample>& y = m.stream_samples(0);
+    bool ok = !y.empty();
+    uint64_t hits = 0, exact = 0;
+    for (size_t j = 0; j < y.size(); ++j) {
+      int64_t li = 0, lq = 0, ci = 0, cq = 0;
+      for (uint64_t t = 0; t < d; ++t) {
+        const uint64_t n = n0 + j * d + t;
+        const bool b = blanked.at(n);
+        hits += b;
+        const int ui = b ? 0 : 2 * raw.at(n).i + 1, uq = b ? 0 : 2 * raw.at(n).q + 1;
+        ci += raw.at(n).i;
+        cq += raw.at(n).q;
+        if (k.mix) {
+          const unsigned ph = unsigned((mix_phase + uint32_t(mix_rate * (j * d + t))) >> 29);
+          li += ui * phase_cos(ph) + uq * phase_sin(ph);
+          lq += uq * phase_cos(ph) - ui * phase_sin(ph);
+        } else {
+          li += ui;
+          lq += uq;
+        }
+      }
+      const double scale = double(int64_t(1) << (k.shift + 1));
+      const int wi = std::clamp(int(std::floor(double(li) / scale)), -8, 7);
+      const int wq = std::clamp(int(std::floor(double(lq) / scale)), -8, 7);
+      ok &= y[j].i == wi && y[j].q == wq;
+      if (!k.mix && !k.blank && k.shift == 0 && d == 1) ok &= y[j].i == ci && y[j].q == cq;
+      if (!k.mix && !k.blank && k.shift == k.decim) {
+        const int ri = std::clamp(int(std::floor(double(ci) / double(d) + 0.5)), -8, 7);
+        const int rq = std::clamp(int(std::floor(double(cq) / double(d) + 0.5)), -8, 7);
+        ok &= y[j].i == ri && y[j].q == rq;
+      }
+      exact += (y[j].i == wi && y[j].q == wq);
+    }
+    if (k.blank) ok &= hits > 0;
+    char what[160];
+    std::snprintf(what, sizeof what, "stream samples from levels, %s: %llu of %zu samples, %llu blanked instants", k.name,
+                  (unsigned long long)exact, y.size(), (unsigned long long)hits);
+    check(ok, what);
+  }
+}
+
 void records() {
   Model* m = nullptr;
   Condition cond;
@@ -475,6 +556,7 @@ int main(int argc, char** argv) {
   } else if (mode.empty()) {
     codes();
     arithmetic();
+    stream_levels();
     records();
     secondary_sync();
   } else {
