@@ -261,9 +261,9 @@ histograms are taken from the raw samples, before blanking. The raw sample
 ``m(x) = x`` for x >= 0 and ``m(x) = -1 - x`` for x < 0, so a code is a sign
 and a magnitude from 0 to ``2^(SAMPLE_BITS-1) - 1`` (the converter levels
 ``+-(2m + 1)/2``). Code x therefore stands for the level ``x + 1/2`` LSB.
-Blanking and the bit histograms work on the codes. The mixer, the decimator
-and the requantizer work on the levels in units of half an LSB, ``u = 2x + 1``,
-which is always odd.
+Blanking and the bit histograms work on the codes, and the mixer, the
+decimator and the requantizer on the levels in units of half an LSB,
+``u = 2x + 1``, which is always odd.
 
 Pulse blanking. The blanker of each stream runs on every instant taken by the
 core since core reset, whatever the stream's other settings. An instant is a
@@ -363,12 +363,13 @@ with no rounding term, and saturated to the SAMPLE_BITS two's complement
 range. The result is the stream sample, and it is written to the ring. A
 stream sample y is a code in the same sense as a raw code and stands for the
 level ``y + 1/2`` LSB. With MIX_EN = 0, d = 1 and SHIFT = 0 the stream sample
-equals the raw code.
+equals the raw code. With MIX_EN = 0 and SHIFT = DECIM it is the mean of the
+group's raw codes rounded half up when no instant of the group is blanked.
 
 Without mixing, the level sums of a group lie on a grid of half an output
-LSB, so the floor leaves a bias of up to a quarter of an output LSB, and with
-SHIFT = 0 and d = 1 a blanked instant reaches the lanes as the level of code
-0 (+1/2 LSB).
+LSB, so the requantizer leaves a bias of up to a quarter of an output LSB.
+With SHIFT = 0 and d = 1 a blanked instant reaches the lanes as the level of
+code 0 (+1/2 LSB).
 
 Stream start and stream sample index
 ------------------------------------
@@ -580,11 +581,11 @@ Sums
 Each tap keeps two 32-bit signed sums, ``SI += Iw * rep`` and
 ``SQ += Qw * rep``, over the samples of one integration, with wrap-around
 arithmetic. Every tap, the noise tap included, correlates the wiped-off
-levels, so sums are in half-LSB units. |Iw| and |Qw| are at most 45, so a sum
-cannot overflow in an integration of up to 2^31 / 45 samples (47.7 million,
-0.58 s at 81.84 Msps). In pair mode
-the AUX sums belong to the data integration and the other five to the pilot
-integration. In single mode all six belong to one integration.
+levels, so sums are in half-LSB units. The magnitudes of Iw and Qw are at
+most 45, so a sum cannot overflow in an integration of up to 2^31 / 45
+samples (47.7 million, 0.58 s at 81.84 Msps). In pair mode the AUX sums
+belong to the data integration and the other five to the pilot integration.
+In single mode all six belong to one integration.
 
 Dumps
 -----

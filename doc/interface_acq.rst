@@ -154,9 +154,9 @@ starts at ACQ_START, which may lie in the future. The start sample is s0.
 
 Mixer. Stream sample s0 + m, with the components of the ring sample (x_I,
 x_Q), enters as its levels ``u_I = 2*x_I + 1`` and ``u_Q = 2*x_Q + 1`` in
-half LSBs and is mixed to ``y_I = u_I*C[k] + u_Q*S[k]`` and ``y_Q = u_Q*C[k]
-- u_I*S[k]`` with ``k = theta_m[31:29]`` and the phase table of the stream
-datapath, where ``theta_m = m * ACQ_CENTER`` modulo 2^32.
+half LSBs and is mixed to ``y_I = u_I*C[k] + u_Q*S[k]`` and
+``y_Q = u_Q*C[k] - u_I*S[k]`` with ``k = theta_m[31:29]`` and the phase
+table of the stream datapath, where ``theta_m = m * ACQ_CENTER`` modulo 2^32.
 
 Resampler. A 32-bit accumulator rho and two sums start at zero. For every
 mixed sample the sums add (y_I, y_Q), and then ``rho + ACQ_RATIO`` is formed.
@@ -164,7 +164,7 @@ When it reaches 2^32 the sums are output as one point and cleared. rho takes
 the sum modulo 2^32 in either case. Each point is requantized component by
 component to ``clamp((v + 2^sh) >>> (sh + 1), -127, 127)`` with sh = SHIFT,
 and stored as 8-bit I and Q. The extra bit of shift undoes the half-LSB unit
-of the levels, so a point is the sum of its stream sample levels divided by
+of the levels, so a point is the sum of its mixed samples in LSBs, divided by
 2^sh and rounded half up.
 
 Blocks. Points p to p + N - 1 with p a multiple of N form one coherent block.
