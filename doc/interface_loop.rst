@@ -706,13 +706,6 @@ sample, ``1 / (2 * k)`` chip. The bias and the excess jitter fall as the edges c
 more samples within the DLL's time constant of ``1 / (4 * Bn)``. A sample
 rate that is no multiple of the chip rate has no such interval.
 
-The stream datapath and the lanes correlate the raw codes, which lie 1/2 LSB
-below the converter levels in I and in Q. After carrier wipe-off this
-offset is a tone at the Doppler frequency, and it leaks into every tap in
-proportion to the code's spectrum there, with a phase set by the code and
-carrier start. It shifts the carrier phase and changes the jitter of both
-loops when the Doppler is not zero.
-
 The table below gives the DLL bias and jitter of the bit-exact model against
 samples per chip and code Doppler, with the standard error of each figure
 in parentheses. The pooled rows were measured by ``make accuracy-pooled`` and
@@ -737,70 +730,70 @@ bound at both rates.
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.049 (0.011) chip
-     - 249% (19%)
+     - +0.0458 (0.0091) chip
+     - 214.5% (16.2%)
      - 12
    * - 4.092 Msps
      - 4
      - 500 Hz
      - 0.32 chip/s
      - 1 chip
-     - +0.011 (0.008) chip
-     - 205% (16%)
+     - +0.0107 (0.0077) chip
+     - 186.1% (16.3%)
      - 12
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - -0.005 (0.001) chip
-     - 186% (2.4%)
-     - 300, pooled
+     - -0.0040 (0.0017) chip
+     - 141.5% (4.5%)
+     - 90, pooled
    * - 4.092 Msps
      - 4
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - +0.003 (0.004) chip
-     - 110% (14%)
+     - -0.0003 (0.0051) chip
+     - 126.3% (13.1%)
      - 12
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 0.5 chip
-     - -0.001 (0.004) chip
-     - 203% (7.3%)
+     - -0.0015 (0.0026) chip
+     - 132.9% (10.9%)
      - 12
    * - 4.1 Msps
      - 4.008
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - +0.006 (0.005) chip
-     - 140% (9.8%)
+     - +0.0030 (0.0042) chip
+     - 103.7% (10.8%)
      - 12
    * - 16.368 Msps
      - 16
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.022 (0.006) chip
-     - 144% (12%)
+     - +0.0235 (0.0070) chip
+     - 126.9% (16.9%)
      - 6
    * - 16.368 Msps
      - 16
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - -0.004 (0.004) chip
-     - 473% (3.2%)
-     - 300, pooled
+     - -0.0025 (0.0014) chip
+     - 102.3% (5.0%)
+     - 60, pooled
    * - 16.368 Msps
      - 16
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - +0.005 (0.005) chip
-     - 105% (11%)
+     - -0.0038 (0.0078) chip
+     - 137.6% (13.0%)
      - 6
