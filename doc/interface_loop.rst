@@ -709,9 +709,10 @@ rate that is no multiple of the chip rate has no such interval.
 The table below gives the DLL bias and jitter of the bit-exact model against
 samples per chip and code Doppler, with the standard error of each figure
 in parentheses. The pooled rows were measured by ``make accuracy-pooled`` and
-the others by ``make accuracy-sweep``. The largest bias, at zero code
-Doppler with the chip edges on the samples, lies within the half-sample
-bound at both rates.
+the others by ``make accuracy-sweep-pooled``. The largest biases are at zero
+code Doppler, with the chip edges on the samples. At 4.092 Msps the bias lies
+within the half-sample bound of 1/8 chip, and at 16.368 Msps it equals the
+bound of 1/32 chip within its standard error.
 
 .. list-table:: DLL bias and jitter of the model, 35 dB-Hz, 1 Hz, 1 ms
    :header-rows: 1
@@ -730,17 +731,17 @@ bound at both rates.
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.0458 (0.0091) chip
-     - 214.5% (16.2%)
-     - 12
+     - +0.0428 (0.0029) chip
+     - 209.4% (8.0%)
+     - 120
    * - 4.092 Msps
      - 4
      - 500 Hz
      - 0.32 chip/s
      - 1 chip
-     - +0.0107 (0.0077) chip
-     - 186.1% (16.3%)
-     - 12
+     - -0.0001 (0.0024) chip
+     - 185.1% (5.1%)
+     - 120
    * - 4.092 Msps
      - 4
      - 1,000 Hz
@@ -754,33 +755,33 @@ bound at both rates.
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - -0.0003 (0.0051) chip
-     - 126.3% (13.1%)
-     - 12
+     - -0.0045 (0.0012) chip
+     - 109.2% (4.5%)
+     - 120
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 0.5 chip
-     - -0.0015 (0.0026) chip
-     - 132.9% (10.9%)
-     - 12
+     - -0.0029 (0.0009) chip
+     - 140.4% (3.7%)
+     - 120
    * - 4.1 Msps
      - 4.008
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - +0.0030 (0.0042) chip
-     - 103.7% (10.8%)
-     - 12
+     - -0.0008 (0.0011) chip
+     - 107.8% (3.9%)
+     - 120
    * - 16.368 Msps
      - 16
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.0235 (0.0070) chip
-     - 126.9% (16.9%)
-     - 6
+     - +0.0313 (0.0017) chip
+     - 134.3% (2.6%)
+     - 120
    * - 16.368 Msps
      - 16
      - 1,000 Hz
@@ -794,6 +795,6 @@ bound at both rates.
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - -0.0038 (0.0078) chip
-     - 137.6% (13.0%)
-     - 6
+     - -0.0030 (0.0013) chip
+     - 114.6% (4.1%)
+     - 120
