@@ -713,19 +713,13 @@ sample, ``1 / (2 * k)`` chip. The bias and the excess jitter fall as the edges c
 more samples within the DLL's time constant of ``1 / (4 * Bn)``. A sample
 rate that is no multiple of the chip rate has no such interval.
 
-The stream datapath and the lanes correlate the raw codes, which lie 1/2 LSB
-below the converter levels in I and in Q. After carrier wipe-off this
-offset is a tone at the Doppler frequency, and it leaks into every tap in
-proportion to the code's spectrum there, with a phase set by the code and
-carrier start. It shifts the carrier phase and changes the jitter of both
-loops when the Doppler is not zero.
-
 The table below gives the DLL bias and jitter of the bit-exact model against
 samples per chip and code Doppler, with the standard error of each figure
 in parentheses. The pooled rows were measured by ``make accuracy-pooled`` and
-the others by ``make accuracy-sweep``. The largest bias, at zero code
-Doppler with the chip edges on the samples, lies within the half-sample
-bound at both rates.
+the others by ``make accuracy-sweep-pooled``. The largest biases are at zero
+code Doppler, with the chip edges on the samples. At 4.092 Msps the bias lies
+within the half-sample bound of 1/8 chip, and at 16.368 Msps it equals the
+bound of 1/32 chip within its standard error.
 
 .. list-table:: DLL bias and jitter of the model, 35 dB-Hz, 1 Hz, 1 ms
    :header-rows: 1
@@ -744,70 +738,70 @@ bound at both rates.
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.049 (0.011) chip
-     - 249% (19%)
-     - 12
+     - +0.0428 (0.0029) chip
+     - 209.4% (8.0%)
+     - 120
    * - 4.092 Msps
      - 4
      - 500 Hz
      - 0.32 chip/s
      - 1 chip
-     - +0.011 (0.008) chip
-     - 205% (16%)
-     - 12
+     - -0.0001 (0.0024) chip
+     - 185.1% (5.1%)
+     - 120
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - -0.005 (0.001) chip
-     - 186% (2.4%)
-     - 300, pooled
+     - -0.0040 (0.0017) chip
+     - 141.5% (4.5%)
+     - 90, pooled
    * - 4.092 Msps
      - 4
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - +0.003 (0.004) chip
-     - 110% (14%)
-     - 12
+     - -0.0045 (0.0012) chip
+     - 109.2% (4.5%)
+     - 120
    * - 4.092 Msps
      - 4
      - 1,000 Hz
      - 0.65 chip/s
      - 0.5 chip
-     - -0.001 (0.004) chip
-     - 203% (7.3%)
-     - 12
+     - -0.0029 (0.0009) chip
+     - 140.4% (3.7%)
+     - 120
    * - 4.1 Msps
      - 4.008
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - +0.006 (0.005) chip
-     - 140% (9.8%)
-     - 12
+     - -0.0008 (0.0011) chip
+     - 107.8% (3.9%)
+     - 120
    * - 16.368 Msps
      - 16
      - 0 Hz
      - 0 chip/s
      - 1 chip
-     - +0.022 (0.006) chip
-     - 144% (12%)
-     - 6
+     - +0.0313 (0.0017) chip
+     - 134.3% (2.6%)
+     - 120
    * - 16.368 Msps
      - 16
      - 1,000 Hz
      - 0.65 chip/s
      - 1 chip
-     - -0.004 (0.004) chip
-     - 473% (3.2%)
-     - 300, pooled
+     - -0.0025 (0.0014) chip
+     - 102.3% (5.0%)
+     - 60, pooled
    * - 16.368 Msps
      - 16
      - 3,000 Hz
      - 1.95 chip/s
      - 1 chip
-     - +0.005 (0.005) chip
-     - 105% (11%)
-     - 6
+     - -0.0030 (0.0013) chip
+     - 114.6% (4.1%)
+     - 120
