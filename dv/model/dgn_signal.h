@@ -75,9 +75,9 @@ class SignalSource {
   // Every code in turn: I steps by one and Q by five per instant, offset per stream
   void set_cycle(bool c) { cycle_ = c; }
   void set_sample_rate(double hz) { fs_ = hz; }
-  // Codes of the specified converter, whose code x stands for the level
-  // x + 1/2, so a value v becomes code floor(v). Otherwise v is rounded to
-  // the nearest code.
+  // Codes of the specified converter (the default), whose code x stands for
+  // the level x + 1/2, so a value v becomes code floor(v). Turned off, v is
+  // rounded to the nearest code.
   void set_converter_levels(bool on) { levels_ = on; }
 
   // Next instant, input index advancing by one
@@ -101,7 +101,7 @@ class SignalSource {
   double fs_ = 4.092e6;
   std::vector<SignalSpec> sig_;
   PulseSpec pulse_;
-  bool zero_ = false, uniform_ = false, cycle_ = false, levels_ = false;
+  bool zero_ = false, uniform_ = false, cycle_ = false, levels_ = true;
   uint64_t n_ = 0;
 };
 

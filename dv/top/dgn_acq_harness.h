@@ -218,16 +218,15 @@ class Acq {
       ++const_cast<Acq*>(this)->missing_;
       return dgn_acq::Point{};
     }
+    // Levels 2x + 1 summed, then floor by 2^(SHIFT + 1)
     int si = 0, sq = 0;
     for (unsigned i = 0; i < d; ++i) {
-      si += raw_[s][first + i].i;
-      sq += raw_[s][first + i].q;
+      si += 2 * raw_[s][first + i].i + 1;
+      sq += 2 * raw_[s][first + i].q + 1;
     }
-    const unsigned sh = shift_[s];
-    if (sh) {
-      si = (si + (1 << (sh - 1))) >> sh;
-      sq = (sq + (1 << (sh - 1))) >> sh;
-    }
+    const unsigned sh = shift_[s] + 1;
+    si >>= sh;
+    sq >>= sh;
     const int hi = (1 << (b_.params.sample_bits - 1)) - 1, lo = -hi - 1;
     return dgn_acq::Point{std::clamp(si, lo, hi), std::clamp(sq, lo, hi)};
   }

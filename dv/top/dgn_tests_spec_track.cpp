@@ -329,8 +329,9 @@ void spec_correlate(const RefChannel& r, const std::function<Sample(uint64_t)>& 
     if (n == end) break;
     const Sample x = sample(n);
     const unsigned k = phi >> 29;
-    const int iw = x.i * kPhaseC[k] + x.q * kPhaseS[k];
-    const int qw = x.q * kPhaseC[k] - x.i * kPhaseS[k];
+    const int li = 2 * x.i + 1, lq = 2 * x.q + 1;
+    const int iw = li * kPhaseC[k] + lq * kPhaseS[k];
+    const int qw = lq * kPhaseC[k] - li * kPhaseS[k];
     const int sub = spec_subcarrier(c, frac);
     for (int comp = 0; comp < comps; ++comp) {
       const int value = (r.primary[comp][chip] ^ r.secondary[comp][sec[comp]]) ? -1 : 1;
