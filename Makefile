@@ -192,7 +192,7 @@ DUPLICATES = $(strip $(foreach t,$(sort $(TESTS)),$(if $(filter-out 1,$(words $(
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: help lint lint-regs lint-common elab test test-long test-times synth synth-unit synth-lines pnr pnr-step mutants mutants-ci \
+.PHONY: help lint lint-regs lint-common elab test test-long test-times synth synth-unit synth-lines synth-ports pnr pnr-step mutants mutants-ci \
         mutants-equiv \
         format format-check clean
 
@@ -353,6 +353,9 @@ SYN_UNIT.acq_in   := dgn_acq_in rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.fft      := dgn_fft rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.fft_pipe := dgn_fft_pipe rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.det      := dgn_det rtl/codegen/codegen.f rtl/acq/acq.f
+SYN_UNIT.acq      := dgn_acq rtl/codegen/codegen.f rtl/acq/acq.f
+SYN_UNIT.pps      := dgn_pps rtl/timebase/timebase.f
+SYN_UNIT.arb      := dgn_codemem_arb rtl/codegen/codegen.f rtl/top/dgn_codemem_arb.sv
 UNIT         ?=
 unit_top      = $(or $(firstword $(SYN_UNIT.$(1))),dgn_$(1))
 unit_lists    = rtl/common/common.f $(or $(wordlist 2,99,$(SYN_UNIT.$(1))),rtl/$(1)/$(1).f)
@@ -429,6 +432,22 @@ synth-lines:
 	$(if $(UNIT),,$(error UNIT must name a unit, for example UNIT=sched))
 	$(PYTHON) scripts/syn_lines.py --design $(UNIT_TOP) --work $(SYN_WORK)/lines/$(UNIT) \
 	    --yosys $(YOSYS) $(call rtl_files,$(UNIT_LISTS))
+
+# Combinational port-to-port paths of one unit, from its RTL on generic gates
+SYN_MACRO_LIBS = $(foreach m,fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
+                   fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64, \
+                   $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+
+PORTS_BOXES ?=
+
+synth-ports:
+	$(if $(UNIT),,$(error UNIT must name a unit, for example UNIT=lock))
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow))
+	mkdir -p $(SYN_WORK)/ports
+	DGN_DESIGN=$(UNIT_TOP) DGN_FILES="$(call sources,$(UNIT_LISTS))" \
+	    DGN_MACRO_LIBS="$(SYN_MACRO_LIBS)" DGN_BOXES="$(PORTS_BOXES)" DGN_OUT=$(SYN_WORK)/ports/$(UNIT).txt \
+	    $(YOSYS) -q -l $(SYN_WORK)/ports/$(UNIT).log -c syn/feedthrough.tcl
+	@awk 'NF > 1' $(SYN_WORK)/ports/$(UNIT).txt
 
 # Place and route of the whole design, or of one unit with UNIT=<unit> from
 # the unit's own synthesis, then the summary of slack, DRC count and area.

@@ -8,7 +8,8 @@ Reads dgn_pnr.txt (slack per corner and area, written by syn/pnr_sta.tcl)
 from the flow's report folder, the DRC count of detailed routing from
 5_2_route.json and the peak memory of every step from the step logs. A
 missing report, key or log line is an error. A setup or hold violation at
-either corner, a DRC or an unrouted net fails the run after the summary.
+either corner, a DRC, an unrouted net or an unconstrained endpoint or port
+fails the run after the summary.
 """
 
 import argparse
@@ -21,7 +22,7 @@ import sys
 CORNERS = ("WC", "BC")
 TIMING_KEYS = [f"{check}_{kind}_{corner}" for corner in CORNERS
                for check in ("setup", "hold") for kind in ("wns", "tns")]
-AREA_KEYS = ["unrouted_nets", "core_area_um2", "cell_area_um2", "macro_area_um2", "macro_count", "utilization_pct"]
+AREA_KEYS = ["unconstrained", "unrouted_nets", "core_area_um2", "cell_area_um2", "macro_area_um2", "macro_count", "utilization_pct"]
 DRC_KEY = "detailedroute__route__drc_errors"
 PEAK = re.compile(r"Peak memory: (\d+)KB")
 
@@ -104,6 +105,7 @@ def main():
               f"{values[f'hold_wns_{corner}']:>12.1f}{values[f'hold_tns_{corner}']:>12.1f}")
     print(f"  DRC count            {drc}")
     print(f"  unrouted nets        {int(values['unrouted_nets'])}")
+    print(f"  unconstrained        {int(values['unconstrained'])}")
     print(f"  core utilization     {values['utilization_pct']:.1f} %")
     print(f"  standard-cell area   {values['cell_area_um2']:.1f}")
     print(f"  macros               {int(values['macro_count'])} ({values['macro_area_um2']:.1f})")
@@ -117,6 +119,8 @@ def main():
                 failures.append(f"{check} at {corner}")
     if drc > 0:
         failures.append(f"{drc} DRC")
+    if values["unconstrained"] > 0:
+        failures.append(f"{int(values['unconstrained'])} unconstrained endpoints or ports")
     if values["unrouted_nets"] > 0:
         failures.append(f"{int(values['unrouted_nets'])} unrouted nets")
     if failures:

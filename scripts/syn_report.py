@@ -9,7 +9,8 @@ dgn_sta.txt (worst setup path per corner and clock, written by syn/sta.tcl)
 from the flow's report folder. Prints the worst setup slack of every clock at
 every corner and the cell count of every unit, then the total. A missing
 report, a missing section or a line that does not parse is an error, and a
-negative slack fails the run after the summary.
+negative slack or an unconstrained endpoint or port fails the run after the
+summary.
 
 A design that was synthesized unit by unit names the statistics of its top
 level with --glue and those of every unit left there as a black box with
@@ -161,10 +162,16 @@ def unit_cells(local, design):
 # -----------------------------------------------------------------------------
 def parse_sta(text, path):
     rows = []
+    unconstrained = None
     for number, line in enumerate(text.splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split()
+        if fields[0] == "unconstrained":
+            if len(fields) != 2 or not fields[1].isdigit():
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+            unconstrained = int(fields[1])
+            continue
         if len(fields) != 5:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         corner, clock, slack, start, end = fields
@@ -179,7 +186,9 @@ def parse_sta(text, path):
             raise ReportError(f"{path}: corner {corner} is missing")
     if not any(row[1] == "core_clk" for row in rows):
         raise ReportError(f"{path}: clock core_clk is missing")
-    return rows
+    if unconstrained is None:
+        raise ReportError(f"{path}: count of unconstrained endpoints is missing")
+    return rows, unconstrained
 
 
 def main():
@@ -205,7 +214,7 @@ def main():
             stat_path = os.path.join(args.reports, "synth_stat.txt")
             local, total = parse_stat(read(stat_path), stat_path)
             units, kinds = unit_cells(local, args.design)
-        timing = parse_sta(read(sta_path), sta_path)
+        timing, unconstrained = parse_sta(read(sta_path), sta_path)
         read(os.path.join(args.logs, "dgn_sta.log"))
     except ReportError as error:
         print(f"syn_report: FAIL, {error}")
@@ -229,7 +238,9 @@ def main():
     print(f"  {'total':{width}} {'':16} {total:>9,}")
     print()
     print(f"setup: {'met' if failing == 0 else f'{failing} corner and clock pairs fail'}")
-    return 0 if failing == 0 else 2
+    print(f"unconstrained endpoints and ports: {unconstrained}"
+          f"{'' if unconstrained == 0 else ', listed in dgn_sta_unconstrained.txt'}")
+    return 0 if failing == 0 and unconstrained == 0 else 2
 
 
 if __name__ == "__main__":

@@ -55,6 +55,14 @@ export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 20 ps above zero. The flow repairs hold only up to
+# global routing, with estimated parasitics, and routed units missed hold at
+# BC by up to 6.6 ps when it was repaired to zero.
+export HOLD_SLACK_MARGIN ?= 20
+
+# -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
 # The host interface has 8,267 ports, for which its die at 40 % had 6,072

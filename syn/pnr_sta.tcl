@@ -27,6 +27,12 @@ set_propagated_clock [all_clocks]
 read_spef $results_dir/6_final.spef
 
 # -----------------------------------------------------------------------------
+# Unconstrained endpoints
+# -----------------------------------------------------------------------------
+source $::env(DGN_ROOT)/syn/unconstrained.tcl
+dgn_unconstrained $summary $report_dir/dgn_pnr_unconstrained.txt
+
+# -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {

@@ -14,6 +14,15 @@ file delete -force $report_dir/dgn_sta.txt
 set summary    [open $report_dir/dgn_sta.txt.part w]
 
 # -----------------------------------------------------------------------------
+# Unconstrained endpoints
+# -----------------------------------------------------------------------------
+# Every endpoint must be timed. OpenSTA lists the endpoints that no clocked
+# path reaches, with the inputs and outputs that have no delay and the
+# registers that have no clock, and returns 1 when it finds none.
+source $::env(DGN_ROOT)/syn/unconstrained.tcl
+dgn_unconstrained $summary $report_dir/dgn_sta_unconstrained.txt
+
+# -----------------------------------------------------------------------------
 # Reset paths
 # -----------------------------------------------------------------------------
 # Before placement the reset ports drive every register through one
