@@ -144,16 +144,21 @@ set arrival_table {
   dgn_acq_in {
     i_job 40  i_kill 40  i_dwells 40  i_search_issued 40  i_verify_mark_room 55
     o_verify_mark_valid 70  o_verify_mark_sidx 60  i_wblock 40
-    o_fwd_req_ready 60  o_fwd_valid 55
+    o_fwd_req_ready 60  o_fwd_valid 55  i_fwd_req_valid 55  i_fwd_ready 55
     o_hold_valid 45  o_hold_stream 45  o_hold_block 45
     o_cm_req 45  o_cm_addr 45  i_cm_rvalid 55  i_cm_rdata 55
     i_ring_req_ready 55  i_ring_valid 55
   }
   dgn_det {
     i_job 40  i_kill 40
-    i_pass_valid 40  i_pass_desc 40  i_pass_first 40
-    o_pass_ready 60  o_cand_valid 60  o_rec_valid 60  o_idle 60
+    i_pass_valid 55  i_pass_desc 40  i_pass_first 40  i_cand_ready 55
+    o_pass_ready 60  o_cand_valid 60  o_rec_valid 60  o_idle 70
     i_rec_ready 65
+  }
+  dgn_fft {
+    i_job 40  i_kill 40  i_fwd_req_ready 60  i_cand_valid 60  i_pass_ready 60
+    o_search_issued 40  o_pass_desc 40  o_pass_first 40  o_pass_valid 55
+    o_fwd_req_valid 55  o_fwd_ready 55  o_cand_ready 55  o_done 75
   }
 }
 
