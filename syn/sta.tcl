@@ -62,6 +62,37 @@ foreach corner $::env(CORNERS) {
       > $report_dir/dgn_sta_${corner}_${name}_paths.txt
   }
 }
+
+# -----------------------------------------------------------------------------
+# Port-to-port paths
+# -----------------------------------------------------------------------------
+# Worst path from an input port into every output, with its delay through
+# the design, for the chain budgets of the port constraints
+set inputs {}
+foreach port [all_inputs] {
+  if {[get_property $port name] ni {i_clk i_sclk}} {
+    lappend inputs $port
+  }
+}
+set ports [open $report_dir/dgn_sta_ports.txt.part w]
+puts $ports "# corner slack_ps delay_ps startpoint endpoint"
+foreach corner $::env(CORNERS) {
+  set paths {}
+  if {[llength $inputs] > 0 && [llength [all_outputs]] > 0} {
+    set paths [find_timing_paths -path_delay max -corner $corner -from $inputs \
+                 -to [all_outputs] -group_path_count 100000 -endpoint_path_count 1]
+  }
+  foreach path $paths {
+    set end   [$path path]
+    set start [$end start_path]
+    set delay [expr {[$end arrival] - [$start arrival]}]
+    puts $ports [format "%s %s %s %s %s" $corner [sta::format_time [$path slack] 1] \
+                   [sta::format_time $delay 1] [pin_name [$start pin]] [pin_name [$end pin]]]
+  }
+}
+close $ports
+file rename -force $report_dir/dgn_sta_ports.txt.part $report_dir/dgn_sta_ports.txt
+
 close $summary
 file rename -force $report_dir/dgn_sta.txt.part $report_dir/dgn_sta.txt
 puts "dgn_sta: summary in $report_dir/dgn_sta.txt"
