@@ -86,8 +86,13 @@ export PLACE_DENSITY      = 0.60
 # Placed by the flow's macro placer against the die edges, beside the pins
 # of the event inputs, the macros left the global router with an overflow
 # of 1,772.
-DGN_DIE_AREA.dgn_evq        = 0 0 218 62
-DGN_CORE_AREA.dgn_evq       = 1 1 217 61
+#
+# The core is 226.8 um wide so that the row keeps its place on the M5 strap
+# pitch of 5.4 um and the strips east and west of it each hold a strap. At
+# 216 um the strip east of the halos held none, and the power grid check
+# found the M1 rails there unconnected.
+DGN_DIE_AREA.dgn_evq        = 0 0 228.8 62
+DGN_CORE_AREA.dgn_evq       = 1 1 227.8 61
 DGN_MACRO_ARRAY.dgn_evq     = 16 7 0
 
 # The code memory's core is sized from its 16 macros, two rows of eight

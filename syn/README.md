@@ -24,9 +24,8 @@ default parameters, which are those of the default build. A unit is
 otherwise (`lane`, `codegen`, `codemem`, `evq` and the acquisition units
 `acq_in`, `fft`, `fft_pipe` and `det`, which read the whole acquisition file
 list). Unit runs are the way to time blocks of the design that are too large
-to place and route whole. The ports of a unit get the same 40 % budgets as
-the ports of the top, which is stricter than the connections between units
-need. `fft_pipe` is the forward pipeline (`INVERSE` = 0). The inverse
+to place and route whole. The ports of a unit have the budgets of section
+2.1. `fft_pipe` is the forward pipeline (`INVERSE` = 0). The inverse
 pipeline is timed only inside the FFT engine run.
 
 The default build is synthesized unit by unit, because one Yosys run of the
@@ -72,17 +71,174 @@ goes through a synchronizer wrapper.
 | `sample_clk` | `i_sclk` | 81.84 MHz   | 12,219 ps |
 
 Every other port has a separate minimum and maximum delay against the clock
-of its domain, as given in the table below. The sample domain holds
-`i_srst_n`, the `i_rf_*` inputs, `o_pps` and the front end's `o_rf_*`
-outputs, and every other port belongs to the core clock. A negative minimum
-output delay is a hold requirement after the edge. On a unit the delays are
-taken from the clock at one of the unit's own registers (section 5), and on
-the top from the clock at the port.
+of its domain. The sample domain holds `i_srst_n`, the `i_rf_*` inputs, the
+top's `o_pps` and the front end's `o_rf_*` outputs. Every other port belongs
+to the core clock, among them the host interface's `o_pps_cfg`. The
+constraints stop the run when a design has sample-domain ports but no
+`i_sclk`, and when a clock with ports has no register of the design on it. A
+negative minimum output delay is a hold requirement after the edge. On a
+unit the delays are taken from the clock at one of the unit's own registers
+(section 5), and on the top from the clock at the port.
+
+The ports of the top face the board and have the delays in the table below.
 
 | Direction | Maximum delay      | Minimum delay        |
 |-----------|--------------------|----------------------|
 | Input     | 40 % of the period | 5 % of the period    |
 | Output    | 40 % of the period | -5 % of the period   |
+
+After synthesis and after routing, OpenSTA lists every endpoint that no
+clocked path reaches, every input and output without a delay and every
+register without a clock (`check_setup`). The count is written to the
+summary of `syn/sta.tcl` and `syn/pnr_sta.tcl` with the list beside it, and
+the target fails when it is not zero. A check that fails without listing a
+name stops the run.
+
+### 2.1 Unit port budgets
+
+Every port of a unit is given the time at which its signal arrives, as a
+percentage of its clock's period. The driving unit must deliver the signal
+by that time, so its output delay is the rest of the period, and the
+receiving unit takes the arrival as its input delay. A path from a register
+of one unit to a register of another therefore takes at most one period in
+all. A path that crosses a unit from an input port to an output port without
+a register (a feedthrough) gets the difference between the two arrivals.
+Arrivals rise along every chain of feedthroughs, so a chain of any length
+also sums to one period. Gates of the top level between two units get the
+difference between the driving unit's output and the receiving unit's
+input. The minimum delays are 5 % of the period on both sides of every
+connection, as on the top.
+
+A port that is not listed in `syn/constraint.sdc` arrives at 50 %, and a
+reset input at 45 %, which is the board's 40 % at the top's `i_rst_n` and
+`i_srst_n` and 5 % for the top's reset tree. Unit ports that connect to the
+top's ports have the top's budgets, except that the handshake outputs which
+the top gates with `i_rst_n` arrive at 55 %, leaving 5 % for the gate. A
+listed port that the design does not have stops the run.
+
+The feedthroughs were found with `make synth-ports UNIT=<unit>`, which reads
+a unit's RTL as the flow does, maps it onto generic gates with Yosys and
+lists the input ports in the combinational cone of every output. Flops and
+macros end a cone. It was run on 40f0b5b for every unit of the default
+build, the acquisition wrapper with the FFT engine as a black box, the code
+memory arbiter and the 1PPS block, and on 6e6b768 for the time base. The
+code memory, the 1PPS block and the acquisition wrapper (apart from its
+units and `o_irq_event`) have none. Every feedthrough is given in the table
+below with its arrivals. The delay is that of the worst path after
+synthesis at WC (`dgn_sta_ports.txt` of `make synth-unit UNIT=<unit>`),
+against the budget between the two arrivals. Paths from the reset are left
+out before placement (section 1), so their delay is not given.
+
+| Unit | Output (arrival) | Inputs in its cone (arrival) | Worst input at WC | Delay (ps) | Slack (ps) |
+|------|------------------|------------------------------|-------------------|-----------:|-----------:|
+| Correlator lane | `o_rd_ready` (75 %) | `i_rd_valid` (55 %) | `i_rd_valid` | 209.1 | 401.9 |
+| Event queue | `o_tick_push_channel` (70 %) | `i_ev` (40 %) | `i_ev` | 151.8 | 764.7 |
+| Event queue | `o_tick_push` (70 %) | `i_ev` (40 %), `i_ev_valid` (55 %) | `i_ev_valid` | 145.5 | 312.7 |
+| Lock unit | `o_ev_ready` (75 %) | `i_ev` (40 %), `i_ev_valid` (55 %), `i_chctl` and `i_chctl_valid` (45 %) | `i_chctl` | 485.1 | 431.4 |
+| Lock unit | `o_chctl_ready` (70 %) | `i_chctl` (45 %) | `i_chctl` | 409.0 | 354.7 |
+| Loop processor | `o_dump_ready` (65 %) | `i_chctl_valid` (45 %) | `i_chctl_valid` | 52.0 | 559.0 |
+| Scheduler | `o_chctl` (45 %) | `i_cmd` (30 %) | `i_cmd` | 21.4 | 436.9 |
+| Scheduler | `o_wb_ready` (55 %) | `i_cmd` (30 %), `i_wb` (40 %) | `i_wb` | 184.1 | 274.1 |
+| Scheduler | `o_cmd_refused_op` (50 %), not connected in `dgn_top` | `i_cmd` (30 %) | `i_cmd` | 21.4 | 589.6 |
+| Time base | `o_tick_ready` (75 %) | `i_rec_ready` (55 %) | `i_rec_ready` | 93.7 | 517.3 |
+| Host interface | `o_tb_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 229.5 | 381.5 |
+| Host interface | `o_err_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 241.5 | 369.5 |
+| Host interface | `o_acq_rec_ready` (55 %) | `i_acq_rec_cancel` (35 %) | `i_acq_rec_cancel` | 60.2 | 550.8 |
+| Front end | `o_pb_ready` (55 %) | `i_source` (35 %) | `i_source` | 94.6 | 516.4 |
+| Acquisition input | `o_fwd_req_ready` (60 %) | `i_job` and `i_kill` (40 %) | `i_job` | 390.5 | 220.5 |
+| Acquisition input | `o_verify_mark_valid` (70 %) | `i_dwells`, `i_job`, `i_kill` and `i_search_issued` (40 %), `i_verify_mark_room` (55 %) | `i_verify_mark_room` | 304.6 | 153.6 |
+| Acquisition input | `o_verify_mark_sidx` (60 %) | `i_job` and `i_wblock` (40 %) | `i_job` | 262.0 | 349.0 |
+| Detector | `o_pass_ready` (60 %) | `i_job`, `i_kill`, `i_pass_desc` and `i_pass_first` (40 %) | `i_pass_desc` | 278.3 | 332.7 |
+| Detector | `o_cand_valid` (60 %) | `i_kill` (40 %) | `i_kill` | 173.1 | 437.9 |
+| Detector | `o_rec_valid` (60 %) | `i_kill` (40 %) | `i_kill` | 300.5 | 310.5 |
+| Detector | `o_idle` (70 %) | `i_pass_valid` (55 %) | `i_pass_valid` | 193.9 | 264.4 |
+| FFT engine | `o_done` (75 %) | `i_cand_valid` (60 %), `i_decided` (50 %), `i_kill` (40 %) | Not synthesized | | |
+| FFT engine | `o_cand_ready` (55 %) | `i_kill` (40 %) | Not synthesized | | |
+| FFT engine | `o_pass_valid`, `o_fwd_ready` and `o_fwd_req_valid` (55 %) | `i_kill` (40 %) | Not synthesized | | |
+
+The reset also reaches the outputs of the lock unit, the time base, the
+front end, the detector and the FFT engine in this table, and the event
+queue's `o_tick_push`. Its only feedthroughs are into the event queue's
+`o_ev_valid` and `o_ev_ready`, the lane's `o_ev_valid`, the sample ring's
+`o_rd_valid`, `o_rd_req_ready`, `o_acq_valid` and `o_acq_req_ready` and the
+acquisition input's `o_fwd_valid`, which arrive at 55 %, and the front
+end's `o_rf_write`, which arrives at 55 % of the sample period. The FFT
+engine takes about two hours to synthesize, so its feedthroughs have no
+delay, and its budgets are checked only by `make synth-unit UNIT=fft`, which
+was not run with them. Every other unit in the table was synthesized on
+40f0b5b with these budgets and met setup at both corners (section 4), the
+time base on the RTL of 6e6b768.
+
+The chains that these feedthroughs form in `dgn_top` are given in the next
+table, as the arrival at every port along the chain. The driver's budget is
+the first arrival, and the receiver has the period less the last arrival.
+Reset gates (an output formed from a register and `i_rst_n`) are left out
+where the output has no other feedthrough, because they all run from 45 %
+to 55 % and end at a receiver with 45 %.
+
+| Chain | Arrivals along the chain | Receiver |
+|-------|--------------------------|---------:|
+| Lane event to the time base | `dgn_lane.o_ev` 40 %, `dgn_evq.o_tick_push_channel` 70 % | 30 % |
+| Lane event valid to the time base | `dgn_lane.o_ev_valid` 55 %, `dgn_evq.o_tick_push` 70 % | 30 % |
+| Queue event to the queue's pop | `dgn_evq.o_ev` 40 % or `o_ev_valid` 55 %, `dgn_lock.o_ev_ready` 75 % | 25 % |
+| Command to the queue's pop | `dgn_host.o_cmd` 30 %, `dgn_sched.o_chctl` 45 %, `dgn_lock.o_ev_ready` 75 % | 25 % |
+| Command to the control ready | `dgn_host.o_cmd` 30 %, `dgn_sched.o_chctl` 45 %, `dgn_lock.o_chctl_ready` 70 %, fork 75 % | 25 % |
+| Control valid to the queue's pop | `dgn_sched.o_chctl_valid` 40 %, fork 45 %, `dgn_lock.o_ev_ready` 75 % | 25 % |
+| Control valid to the dump ready | `dgn_sched.o_chctl_valid` 40 %, fork 45 %, `dgn_loop.o_dump_ready` 65 % | 35 % |
+| Command to the write-back ready | `dgn_host.o_cmd` 30 %, `dgn_sched.o_wb_ready` 55 % | 45 % |
+| Write-back to the write-back ready | `dgn_lane.o_wb` 40 %, `dgn_sched.o_wb_ready` 55 % | 45 % |
+| Ring read valid to its ready | `dgn_ring.o_rd_valid` 55 %, `dgn_lane.o_rd_ready` 75 % | 25 % |
+| Time base record to the tick ready | `dgn_timebase.o_rec_valid` 35 %, `dgn_host.o_tb_rec_ready` 55 %, `dgn_timebase.o_tick_ready` 75 % | 25 % |
+| Error record to the tick ready | `dgn_sched.o_err_valid` 35 %, `dgn_host.o_tb_rec_ready` 55 %, `dgn_timebase.o_tick_ready` 75 % | 25 % |
+| Either record to the error ready | `o_rec_valid` or `o_err_valid` 35 %, `dgn_host.o_err_rec_ready` 55 % | 45 % |
+| Record cancel to the detector | Cancel register 35 %, `dgn_host.o_acq_rec_ready` 55 %, record merge 65 % | 35 % |
+| Source select to the playback ready | `dgn_host.o_source` 35 %, `dgn_fe.o_pb_ready` 55 %, reset gate 60 % | 40 % (board) |
+| Job or kill to the forward request ready | Register 40 %, `dgn_acq_in.o_fwd_req_ready` 60 % | 40 % |
+| Job, kill, dwells or search issue to a verification mark | 40 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
+| Mark room to a verification mark | Mark queue 55 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
+| Write block to a verification mark index | `dgn_ring.o_wblock` 40 %, `dgn_acq_in.o_verify_mark_sidx` 60 % | 40 % |
+| Pass descriptor to the pass ready | `dgn_fft.o_pass_desc` 40 %, `dgn_det.o_pass_ready` 60 % | 40 % |
+| Kill to the engine's done | Register 40 %, `dgn_det.o_cand_valid` 60 %, `dgn_fft.o_done` 75 % | 25 % |
+| Kill to the detector's idle | Register 40 %, `dgn_fft.o_pass_valid` 55 %, `dgn_det.o_idle` 70 % | 30 % |
+| Kill to the detector's record | Register 40 %, `dgn_det.o_rec_valid` 60 % | 40 % |
+| Kill to the engine's readies | Register 40 %, `o_cand_ready`, `o_fwd_ready` or `o_fwd_req_valid` of `dgn_fft` 55 % | 45 % |
+| Write block to the acquisition event | `dgn_ring.o_wblock` 40 %, acquisition registers 60 % | 40 % |
+
+No chain needs a register in the RTL to fit. The smallest budget of a
+feedthrough is 15 % (458 ps), and the worst slack of a feedthrough after
+synthesis is 153.6 ps (`i_verify_mark_room` to `o_verify_mark_valid` of the
+acquisition input).
+
+The budgets of the gates between units in the top level are given in the
+next table. These gates are timed only by `make synth` of the whole design.
+
+| Top-level logic | From | To | Budget |
+|-----------------|------|----|-------:|
+| Control broadcast fork, valid | `dgn_sched.o_chctl_valid` (40 %) | `i_chctl_valid` of the lock unit and the loop processor (45 %) | 5 % |
+| Control broadcast fork, ready | `dgn_lock.o_chctl_ready` (70 %), `dgn_loop.o_chctl_ready` (50 %) | `dgn_sched.i_chctl_ready` (75 %) | 5 % |
+| Release point | `dgn_sched.o_release` and `dgn_acq_in.o_hold_*` (45 %) | `dgn_ring.i_release` (55 %) | 10 % |
+| Code memory arbiter, request | `o_cm_req` and `o_cm_addr` of the lock unit and the acquisition input (45 %) | `dgn_codemem.i_aux_*` (55 %) | 10 % |
+| Code memory arbiter, read data | `dgn_codemem.o_aux_*` (45 %) | `i_cm_rvalid` and `i_cm_rdata` of both (55 %) | 10 % |
+| Reset gates of the top's handshake outputs | `o_pb_ready`, `o_axil_*ready`, `o_axi_awvalid`, `o_axi_wvalid` of the units (55 %) | Top port (60 %) | 5 % |
+| Acquisition registers, job and kill | Register | `i_job`, `i_kill` of the acquisition units (40 %) | 40 % |
+| Acquisition registers, interrupt event | Host register writes (50 %), `dgn_ring.o_wblock` (40 %) | `dgn_host.i_acq_irq_event` (60 %) | 10 % |
+| Acquisition mark queues | `dgn_acq_in.o_verify_mark_valid` (70 %), `o_verify_mark_sidx` (60 %) | Queue register | 30 % |
+| Acquisition record merge | `dgn_host.o_acq_rec_ready` (55 %) | `dgn_det.i_rec_ready` (65 %) | 10 % |
+
+What the budgets do not cover is listed below. The assembled design is not
+laid out whole, so none of it is timed after placement.
+
+- The wires and buffers of the top level between two units' pins. Each
+  budget ends at the unit's own port.
+- The skew between the clock trees of two units. Each unit's port delays
+  move with its own tree (section 5), not with the tree of the unit on the
+  other side.
+- The top's reset tree, whose 5 % is assumed.
+- The gates of the top level in the table above, which are timed only by
+  `make synth`, before placement and with the unit netlists of their time.
+  Its last run is of 1333d62.
+- Paths from the reset ports after synthesis, which are timed only in the
+  units laid out by `make pnr`.
 
 ## 3 RAM macros
 
@@ -234,6 +390,37 @@ lane to `o_tick_push_channel`.
 | Whole default build (`dgn_top`), before the lane trim and the three-multiply twiddle products | 1,842,039 | 721.5 | 1,618.4 | 3bc5468 | `make synth` |
 | Whole default build (`dgn_top`) | 1,675,047 | 698.0 | 1,618.4 | 1333d62 | `make synth` |
 
+The rows above were measured with 40 % budgets on every unit port. The
+units were synthesized again with the budgets of section 2.1, with the
+results in the next table. The budgets of these units and their RTL are the
+same on c202f3c, 9bcf064 and 40f0b5b, and the time base was also run on the
+RTL of 6e6b768, which its layout uses. The FFT engine was not run with the
+new budgets. The cell counts equal those of the rows above where the RTL is
+the same. The RTL of the time base, the acquisition input and the loop
+processor has changed since their rows. Every run reported no
+unconstrained endpoint or port.
+
+| Unit | Cells | Slack WC (ps) | Slack BC (ps) | Worst path at WC | Commit | Make target |
+|------|------:|--------------:|--------------:|------------------|--------|-------------|
+| Correlator lane | 75,601 | 401.9 | 508.9 | `i_rd_valid` to `o_rd_ready` | 40f0b5b | `make synth-unit UNIT=lane` |
+| Scheduler | 151,692 | 223.2 | 369.2 | `i_tick_period` to the command engine's tick index | 40f0b5b | `make synth-unit UNIT=sched` |
+| Sample ring | 64,103 | 134.0 | 683.6 | `i_stream_start_pulse` to a macro enable | 40f0b5b | `make synth-unit UNIT=ring` |
+| Code memory | 1,407 | 1,043.5 | 1,102.1 | Macro read data to `o_aux_rdata` | 40f0b5b | `make synth-unit UNIT=codemem` |
+| Event queue | 1,937 | 111.6 | 390.4 | `i_ev_ready` to the FIFO level | 40f0b5b | `make synth-unit UNIT=evq` |
+| Front end | 33,705 | 516.4 | 564.4 | `i_source` to `o_pb_ready` | 40f0b5b | `make synth-unit UNIT=fe` |
+| Time base | 26,720 | 424.1 | 519.5 | `i_rec_ready` to `o_tick_ready` | 40f0b5b | `make synth-unit UNIT=timebase` |
+| Time base, RTL of 6e6b768 | 27,221 | 517.3 | 567.9 | `i_rec_ready` to `o_tick_ready` | 40f0b5b | `make synth-unit UNIT=timebase RTL_ROOT=<rtl of 6e6b768>` |
+| Lock unit | 71,162 | 354.7 | 542.9 | `i_chctl` to `o_chctl_ready` | 40f0b5b | `make synth-unit UNIT=lock` |
+| Loop processor | 82,709 | 559.0 | 585.8 | `i_chctl_valid` to `o_dump_ready` | 40f0b5b | `make synth-unit UNIT=loop` |
+| Host interface | 44,452 | 369.5 | 493.4 | `i_err_rec_valid` to `o_err_rec_ready` | 40f0b5b | `make synth-unit UNIT=host` |
+| Acquisition input | 85,175 | 153.6 | 315.8 | `i_verify_mark_room` to `o_verify_mark_valid` | 40f0b5b | `make synth-unit UNIT=acq_in` |
+| Detector | 100,909 | 264.4 | 372.2 | `i_pass_valid` to `o_idle` | 40f0b5b | `make synth-unit UNIT=det` |
+
+The ring and the event queue lost the most, because an input that arrived
+at 40 % now arrives at 50 % (the ring's `i_stream_start_pulse`) or at 75 %
+(the queue's `i_ev_ready`, after the lock unit's feedthrough). The front end
+also meets the sample clock with 6,000.9 ps at WC and 6,059.7 ps at BC.
+
 The front end also meets the sample clock, with 6,907.3 ps of slack at WC
 and 7,130.6 ps at BC. In the whole default build the sample clock has
 7,232.1 ps at WC and 7,286.0 ps at BC, on the 1PPS output.
@@ -306,9 +493,9 @@ run is the netlist of fe14fef, 155 cells larger than the one of f54716c,
 whose record writer keeps the write-back of a halted ring. Its worst path at
 WC, with 698.0 ps of slack, runs between registers of the FFT engine's write
 stage (`u_acq.u_fft.u_wr`), and at BC from `i_axi_awready` into the
-write-back state of the host's first ring. No path between units is worse
-than the worst path inside a unit, so the 40 % port budgets of the unit runs
-are pessimistic for these connections. Once the units were built, the
+write-back state of the host's first ring. No path between units was worse
+than the worst path inside a unit in that run, which has no placement and no
+wires between units. Once the units were built, the
 top-level steps and the timing of the whole design took 23 minutes on a
 loaded machine.
 
