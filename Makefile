@@ -206,6 +206,7 @@ help:
 	@echo "make synth      ASAP7 synthesis and timing of the default build (OpenROAD flow)"
 	@echo "make synth-unit synthesis and timing of one unit, UNIT=<unit>"
 	@echo "make synth-lines generic gates of one unit by source line, UNIT=<unit>"
+	@echo "make synth-ports combinational port-to-port paths of one unit, UNIT=<unit>"
 	@echo "make pnr        ASAP7 place and route (OpenROAD flow), one unit with UNIT=<unit>"
 	@echo "make pnr-step   one unit up to a flow step, UNIT=<unit> PNR_STEP=<synth|floorplan|place|cts|grt>"
 	@echo "make gate-units unit tests on synthesized and routed unit netlists (Icarus), one with gate-<unit>"
@@ -353,6 +354,8 @@ SYN_UNIT.acq_in   := dgn_acq_in rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.fft      := dgn_fft rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.fft_pipe := dgn_fft_pipe rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.det      := dgn_det rtl/codegen/codegen.f rtl/acq/acq.f
+# The acquisition wrapper, the 1PPS block and the code memory arbiter are
+# synthesized only with the top level, and are listed for make synth-ports.
 SYN_UNIT.acq      := dgn_acq rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.pps      := dgn_pps rtl/timebase/timebase.f
 SYN_UNIT.arb      := dgn_codemem_arb rtl/codegen/codegen.f rtl/top/dgn_codemem_arb.sv
@@ -433,7 +436,9 @@ synth-lines:
 	$(PYTHON) scripts/syn_lines.py --design $(UNIT_TOP) --work $(SYN_WORK)/lines/$(UNIT) \
 	    --yosys $(YOSYS) $(call rtl_files,$(UNIT_LISTS))
 
-# Combinational port-to-port paths of one unit, from its RTL on generic gates
+# Combinational port-to-port paths of one unit, from its RTL on generic gates.
+# PORTS_BOXES names modules kept as black boxes, for example dgn_fft in the
+# acquisition wrapper.
 SYN_MACRO_LIBS = $(foreach m,fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
                    fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64, \
                    $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
