@@ -13,9 +13,10 @@ synthesis statistics.
 After synthesis, `syn/sta.tcl` times the netlist at both corners and
 `scripts/syn_report.py` prints the worst setup slack of every clock at every
 corner and the cell count of every unit. The summary fails on a missing
-report or section, and the target fails when a slack is negative. Before
-placement the reset ports drive every register through one unbuffered net,
-so paths that start at `i_rst_n` or `i_srst_n` are left out of this check.
+report or section, and the target fails when a slack is negative or an
+endpoint or port is unconstrained (section 2). Before placement the reset
+ports drive every register through one unbuffered net, so paths that start
+at `i_rst_n` or `i_srst_n` are left out of this check.
 They are timed by `make pnr`, which runs the flow to the final report.
 
 `make synth-unit UNIT=<unit>` does the same for one unit with its own
@@ -119,15 +120,17 @@ listed port that the design does not have stops the run.
 The feedthroughs were found with `make synth-ports UNIT=<unit>`, which reads
 a unit's RTL as the flow does, maps it onto generic gates with Yosys and
 lists the input ports in the combinational cone of every output. Flops and
-macros end a cone. It was run on 40f0b5b for every unit of the default
-build, the acquisition wrapper with the FFT engine as a black box, the code
-memory arbiter and the 1PPS block, and on 6e6b768 for the time base. The
-code memory, the 1PPS block and the acquisition wrapper (apart from its
+macros end a cone. It was run on the RTL of c202f3c for every unit of the
+default build, the code memory arbiter (`UNIT=arb`), the 1PPS block
+(`UNIT=pps`) and the acquisition wrapper with the FFT engine as a black box
+(`UNIT=acq PORTS_BOXES=dgn_fft`), and on the RTL of 6e6b768 for the time
+base. Each run took from 1 s to 4 min 36 s (FFT engine) and at most 2.5 GiB.
+The code memory, the 1PPS block and the acquisition wrapper (apart from its
 units and `o_irq_event`) have none. Every feedthrough is given in the table
-below with its arrivals. The delay is that of the worst path after
-synthesis at WC (`dgn_sta_ports.txt` of `make synth-unit UNIT=<unit>`),
-against the budget between the two arrivals. Paths from the reset are left
-out before placement (section 1), so their delay is not given.
+below with its arrivals. The delay is that of the worst path after synthesis
+at WC (`dgn_sta_ports.txt` of `make synth-unit UNIT=<unit>`), against the
+budget between the two arrivals. Paths from the reset are left out before
+placement (section 1), so their delay is not given.
 
 | Unit | Output (arrival) | Inputs in its cone (arrival) | Worst input at WC | Delay (ps) | Slack (ps) |
 |------|------------------|------------------------------|-------------------|-----------:|-----------:|
@@ -158,16 +161,16 @@ out before placement (section 1), so their delay is not given.
 
 The reset also reaches the outputs of the lock unit, the time base, the
 front end, the detector and the FFT engine in this table, and the event
-queue's `o_tick_push`. Its only feedthroughs are into the event queue's
+queue's `o_tick_push`. It is the only input in the cone of the event queue's
 `o_ev_valid` and `o_ev_ready`, the lane's `o_ev_valid`, the sample ring's
 `o_rd_valid`, `o_rd_req_ready`, `o_acq_valid` and `o_acq_req_ready` and the
-acquisition input's `o_fwd_valid`, which arrive at 55 %, and the front
+acquisition input's `o_fwd_valid`, which arrive at 55 %, and of the front
 end's `o_rf_write`, which arrives at 55 % of the sample period. The FFT
 engine takes about two hours to synthesize, so its feedthroughs have no
-delay, and its budgets are checked only by `make synth-unit UNIT=fft`, which
-was not run with them. Every other unit in the table was synthesized on
-40f0b5b with these budgets and met setup at both corners (section 4), the
-time base on the RTL of 6e6b768.
+measured delay, and its budgets are checked only by `make synth-unit
+UNIT=fft`, which was not run with them. Every other unit in the table was
+synthesized on 40f0b5b with these budgets and met setup at both corners
+(section 4), the time base on the RTL of 6e6b768.
 
 The chains that these feedthroughs form in `dgn_top` are given in the next
 table, as the arrival at every port along the chain. The driver's budget is
@@ -194,7 +197,7 @@ to 55 % and end at a receiver with 45 %.
 | Record cancel to the detector | Cancel register 35 %, `dgn_host.o_acq_rec_ready` 55 %, record merge 65 % | 35 % |
 | Source select to the playback ready | `dgn_host.o_source` 35 %, `dgn_fe.o_pb_ready` 55 %, reset gate 60 % | 40 % (board) |
 | Job or kill to the forward request ready | Register 40 %, `dgn_acq_in.o_fwd_req_ready` 60 % | 40 % |
-| Job, kill, dwells or search issue to a verification mark | 40 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
+| Job, kill, dwells or search issue to a verification mark | Register or `dgn_fft.o_search_issued` 40 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
 | Mark room to a verification mark | Mark queue 55 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
 | Write block to a verification mark index | `dgn_ring.o_wblock` 40 %, `dgn_acq_in.o_verify_mark_sidx` 60 % | 40 % |
 | Pass descriptor to the pass ready | `dgn_fft.o_pass_desc` 40 %, `dgn_det.o_pass_ready` 60 % | 40 % |
@@ -204,9 +207,10 @@ to 55 % and end at a receiver with 45 %.
 | Kill to the engine's readies | Register 40 %, `o_cand_ready`, `o_fwd_ready` or `o_fwd_req_valid` of `dgn_fft` 55 % | 45 % |
 | Write block to the acquisition event | `dgn_ring.o_wblock` 40 %, acquisition registers 60 % | 40 % |
 
-No chain needs a register in the RTL to fit. The smallest budget of a
-feedthrough is 15 % (458 ps), and the worst slack of a feedthrough after
-synthesis is 153.6 ps (`i_verify_mark_room` to `o_verify_mark_valid` of the
+After synthesis every feedthrough that was timed fits its budget, so no
+chain needs a register in the RTL. The smallest budget of a feedthrough is
+15 % (458 ps), and the worst slack of a feedthrough after synthesis is
+153.6 ps (`i_verify_mark_room` to `o_verify_mark_valid` of the
 acquisition input).
 
 The budgets of the gates between units in the top level are given in the
@@ -222,7 +226,8 @@ next table. These gates are timed only by `make synth` of the whole design.
 | Reset gates of the top's handshake outputs | `o_pb_ready`, `o_axil_*ready`, `o_axi_awvalid`, `o_axi_wvalid` of the units (55 %) | Top port (60 %) | 5 % |
 | Acquisition registers, job and kill | Register | `i_job`, `i_kill` of the acquisition units (40 %) | 40 % |
 | Acquisition registers, interrupt event | Host register writes (50 %), `dgn_ring.o_wblock` (40 %) | `dgn_host.i_acq_irq_event` (60 %) | 10 % |
-| Acquisition mark queues | `dgn_acq_in.o_verify_mark_valid` (70 %), `o_verify_mark_sidx` (60 %) | Queue register | 30 % |
+| Acquisition mark queues | `dgn_acq_in.o_verify_mark_valid` (70 %), `o_verify_mark_sidx` (60 %) | Queue register | 30 % and 40 % |
+| Acquisition record cancel | Register | `dgn_host.i_acq_rec_cancel` (35 %) | 35 % |
 | Acquisition record merge | `dgn_host.o_acq_rec_ready` (55 %) | `dgn_det.i_rec_ready` (65 %) | 10 % |
 
 What the budgets do not cover is listed below. The assembled design is not
@@ -235,10 +240,11 @@ laid out whole, so none of it is timed after placement.
   other side.
 - The top's reset tree, whose 5 % is assumed.
 - The gates of the top level in the table above, which are timed only by
-  `make synth`, before placement and with the unit netlists of their time.
-  Its last run is of 1333d62.
-- Paths from the reset ports after synthesis, which are timed only in the
-  units laid out by `make pnr`.
+  `make synth`, before placement and with the unit netlists of its run. Its
+  last run is of 1333d62, before these budgets.
+- The paths from the reset ports of every unit that has no layout with
+  these budgets, because timing after synthesis leaves them out.
+- The FFT engine's budgets, which no run has timed.
 
 ## 3 RAM macros
 
@@ -458,32 +464,32 @@ has come out of separate runs up to 1,703 cells apart (replica signs and
 beat sums), so single blocks compare only roughly between runs.
 
 On fe14fef every unit of the default build was synthesized again, four at a
-time on six cores, and the front end once more after the change of its
-clear handshake. The runs took from 110 s (code memory) to 2 hours 6 minutes
-(FFT engine). The FFT engine, now with the three-multiply twiddle products
-in both pipelines, has 678,550 cells, of which the forward pipeline holds
+time on six cores, and the front end once more after the change of its clear
+handshake. The runs took from 110 s (code memory) to 2 hours 6 minutes (FFT
+engine). The FFT engine, now with the three-multiply twiddle products in
+both pipelines, has 678,550 cells, of which the forward pipeline holds
 289,991 and the inverse pipeline 291,441, and its worst path runs from
 `i_kill` into the pass sequencer. The scheduler's command engine now clears
 the tick number of a start with ticks disabled, and the scheduler came out
-2,081 cells larger with 26.8 ps less slack at WC than in its run before
-that change.
-Before the streamed capture the acquisition input was 82,480 cells with
-8.7 ps at WC, on a path of 14 cells from the ring's write block (`i_wblock`)
-to the release hold (`o_hold_block`). That hold is now registered, and the
-worst path of the unit runs from the job registers (`i_job`) to
-`o_fwd_req_ready`. The front end, lock unit, loop processor and host interface have grown since the tracking units were
-first timed. The worst paths of the lock unit, the acquisition input and
-the detector run from an input port to an output port without a register,
-so they are set by the two 40 % port budgets. In the lock unit, `i_chctl`
-reaches `o_ev_ready` through 11 cells. With the streamed groups the
-detector's worst path runs from `i_kill` to `o_rec_valid`, and the
-acquisition input's from `i_dwells` to `o_verify_mark_valid`. The
-detector grew by 7,821 cells with the groups, and its blocks were not
-compared with the earlier run. Before the groups, its worst path between registers was in the
-threshold multiplier of `u_result`, with 672.5 ps at WC. In the whole
-design these paths join paths of the neighbouring units. Before the
-three-multiply products, the forward pipeline's worst path started at
-`i_advance`, and its six twiddle stages held 208,205 of its cells.
+2,081 cells larger with 26.8 ps less slack at WC than in its run before that
+change. Before the streamed capture the acquisition input was 82,480 cells
+with 8.7 ps at WC, on a path of 14 cells from the ring's write block
+(`i_wblock`) to the release hold (`o_hold_block`). That hold is now
+registered, and the worst path of the unit runs from the job registers
+(`i_job`) to `o_fwd_req_ready`. The front end, lock unit, loop processor and
+host interface have grown since the tracking units were first timed. The
+worst paths of the lock unit, the acquisition input and the detector run
+from an input port to an output port without a register, so they are set by
+the two 40 % port budgets. In the lock unit, `i_chctl` reaches `o_ev_ready`
+through 11 cells. With the streamed groups the detector's worst path runs
+from `i_kill` to `o_rec_valid`, and the acquisition input's from `i_dwells`
+to `o_verify_mark_valid`. The detector grew by 7,821 cells with the groups,
+and its blocks were not compared with the earlier run. Before the groups,
+its worst path between registers was in the threshold multiplier of
+`u_result`, with 672.5 ps at WC. In the whole design these paths join paths
+of the neighbouring units. Before the three-multiply products, the forward
+pipeline's worst path started at `i_advance`, and its six twiddle stages
+held 208,205 of its cells.
 
 The whole default build was timed by `make synth` on 1333d62 from the unit
 netlists above, so its cell count is their sum with four lanes, plus
@@ -589,7 +595,10 @@ setup and hold slack at both corners, the number of unrouted signal nets
 and the area. `scripts/pnr_report.py` prints these with the DRC count of
 detailed routing and the peak memory of the flow steps. The summary fails on
 a missing report, key or log line, and the target fails on a negative
-slack at either corner, a DRC violation or an unrouted net. Utilization is
+slack at either corner, a DRC violation, an unrouted net or an unconstrained
+endpoint or port. The flow's own final report checks the power grid and
+stops the target before the summary when a shape of it is unconnected.
+Utilization is
 the area of the standard cells and macros over the core area, without fill
 cells. Without `UNIT`, `make pnr` runs the flow on the top.
 
@@ -611,8 +620,9 @@ Units are laid out one at a time where memory allows, the time base with
 `FLOW_JOBS=4`, the event queue and code memory with `FLOW_JOBS=2`, and the
 front end and host interface side by side with `FLOW_JOBS=4` and
 `FLOW_JOBS=6`, and the front end's second run alone with `FLOW_JOBS=6`, on
-a shared machine. The
-table below gives the state of every unit that has been started.
+a shared machine. The runs with the budgets of section 2.1 were made one at
+a time with `FLOW_JOBS=4`. The table below gives the state of every unit
+that has been started, with the current layouts last.
 
 | Unit | Cells | State | Make target |
 |------|------:|-------|-------------|
@@ -624,15 +634,79 @@ table below gives the state of every unit that has been started.
 | Code memory, macro array | 1,407 | Globally routed without overflow, not detail-routed | `make pnr-step UNIT=codemem PNR_STEP=grt` |
 | Front end | 33,705 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 6.6 ps, missed after two runs | `make pnr UNIT=fe` |
 | Host interface | 45,707 | Stopped in detailed placement | `make pnr UNIT=host` |
+| Event queue, unit port budgets and hold margin | 1,937 | Routed with no DRC violation, met at both corners, passed in the second of two runs | `make pnr UNIT=evq FLOW_JOBS=4` |
+| Time base on the RTL of 6e6b768, unit port budgets and hold margin | 27,221 | Routed with no DRC violation, met at both corners, passed | `make pnr UNIT=timebase FLOW_JOBS=4 RTL_ROOT=<rtl of 6e6b768>` |
 
-The time base was run with `FLOW_JOBS=3` and the port delays taken from
-the clock at the port, since its run started before the change to the
-register clock described above. Its routed figures are given in the next
-table, as printed by `scripts/pnr_report.py` from the routed design and the
-flow's parasitics. The run took 3 hours 21 minutes on a shared machine, of
-which detailed routing took 2 hours 22 minutes and 7,899 MiB at its peak.
-Detailed routing began with 7,958 violations after its first iteration and
-ended with none.
+The event queue and the time base were laid out again with the budgets of
+section 2.1 and with hold repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`
+in `syn/config.mk`). The time base was laid out from the RTL of 6e6b768,
+read through `RTL_ROOT` from a copy of that commit's `rtl` folder, with the
+constraints and flow of 40f0b5b. Their figures are given in the next
+table, as printed by `scripts/pnr_report.py`. Wall time and peak memory
+were measured with `/usr/bin/time -v` around the make target, on a machine
+shared with other work at a load of 17 to 22 on eight cores. The peak is
+that of the largest process, which was detailed routing in every run.
+
+| Figure | Event queue, first run | Event queue, second run | Time base |
+|--------|-----------------------:|------------------------:|----------:|
+| Flow and constraints | c202f3c | 97702ef | 40f0b5b |
+| RTL | c202f3c | 97702ef | 6e6b768 |
+| Die (um) | 218 x 62 | 228.8 x 62 | 93.7 x 93.7 |
+| Setup WNS / TNS at WC (ps) | 29.4 / 0.0 | 21.8 / 0.0 | 151.9 / 0.0 |
+| Setup WNS / TNS at BC (ps) | 180.1 / 0.0 | 176.2 / 0.0 | 449.0 / 0.0 |
+| Hold WNS / TNS at BC (ps) | 9.6 / 0.0 | 3.8 / 0.0 | 9.6 / 0.0 |
+| Hold WNS / TNS at WC (ps) | 102.1 / 0.0 | 102.0 / 0.0 | 90.8 / 0.0 |
+| DRC count | 0 | 0 | 0 |
+| Unrouted nets | 0 | 0 | 0 |
+| Unconstrained endpoints and ports | 0 | 0 | 0 |
+| Power grid check of the final report | Failed (PSM-0069) | Passed | Passed |
+| Core area (um2) | 12,885.5 | 13,529.9 | 8,387.6 |
+| Utilization | 18.0 % | 17.2 % | 45.3 % |
+| Standard-cell area (um2) | 682.5 | 686.7 | 3,801.6 |
+| Macros | 16 (1,634.3 um2) | 16 (1,634.3 um2) | 0 |
+| Hold buffers, clock tree synthesis and global routing | 31 and 5 | 6 and 5 | 36 and 317 |
+| Peak memory (MiB) | 6,193 | 6,374 | 10,072 |
+| Wall time | 42 min 51 s | 19 min 3 s | 1 h 13 min 36 s |
+| Result of the target | Failed | Passed | Passed |
+
+The first run of the event queue routed with no violation and met every
+timing check, with hold at BC 9.6 ps above zero where the runs without the
+margin missed by a few picoseconds. Its worst setup path at WC runs from
+`i_rst_n` to `o_ev_valid`, the reset gate of its output, with 29.4 ps of
+slack on the 10 % between their arrivals. The flow's final report then
+stopped on its power grid check, as in the run on 083af75, because the M1
+rails of the rows between the east end of the macro row and the core edge
+reach no M5 strap. The final report had written the routed database and
+its parasitics but not `6_final.sdc`, so the summary above was taken by
+`syn/pnr_sta.tcl` with the constraints of the fill step, which are the
+same. The target failed on the power grid. On 97cd8b3 the core was widened
+by two strap pitches, which keeps the row's place on the strap pitch and
+puts a strap pair in the east strip. The power grid check of OpenROAD
+(`check_power_grid`) on the floorplan of the new die found no unconnected
+tap or end cell, against 156 on the floorplan of the first run.
+
+The second run, on 97702ef, passed every check of the target, the power
+grid check included. Its worst setup path at WC is again a reset gate, from
+`i_rst_n` to `o_ev_ready`, with 21.8 ps of slack, and its worst hold path at
+BC runs from the one-hot lane register to `o_tick_push_channel`, 3.8 ps
+above zero. Detailed routing took 11 min 3 s, from 2,500 violations after
+the first iteration through 584, 466, 69, 4, 3 and 3 to none.
+
+The time base passed every check of the target in its first run. Its worst
+setup path at WC runs from the lock unit's tick input `i_tick` (50 %) to the
+marker register, and its worst hold path at BC from a record register to
+`o_rec`, 9.6 ps above zero with the 5 % hold budget of section 2.1. Detailed
+routing took 50 min 57 s, from 11,056 violations after the first iteration
+through 2,113, 1,732, 40, 4 and 4 to none.
+
+The first layout of the time base was run with `FLOW_JOBS=3` and the port
+delays taken from the clock at the port, since its run started before the
+change to the register clock described above. Its routed figures are given
+in the next table, as printed by `scripts/pnr_report.py` from the routed
+design and the flow's parasitics. The run took 3 hours 21 minutes on a
+shared machine, of which detailed routing took 2 hours 22 minutes and 7,899
+MiB at its peak. Detailed routing began with 7,958 violations after its
+first iteration and ended with none.
 
 | Figure | Time base | Front end |
 |--------|----------:|----------:|
@@ -703,7 +777,10 @@ and detailed routing was not started. Each unit now has a die given directly
 in `syn/config.mk`, and `syn/macro_array.tcl` places its macros in an array
 at the centre of the core, each with its pin edge to the west. The flow's
 pin placer then puts the ports beside the cells that use them. The
-floorplans are given in the table below.
+floorplans of those runs are given in the table below. From 97cd8b3 the
+event queue's die is 228.8 x 62 um, with a core of 226.8 x 60 um, the
+array origin at (13.3, 22.5) and 5,996 pin positions, for the power grid
+check described at the start of this section.
 
 | Setting | Event queue | Code memory |
 |---------|-------------|-------------|
@@ -765,9 +842,9 @@ strap. The slack summary was therefore taken by `syn/pnr_sta.tcl` from the
 routed database with the constraints of the fill step, which are those of
 the final step, and the extracted parasitics. It gives the figures below.
 The event queue is listed as missed after three runs. Its RTL has since
-gained the two tick push outputs, which were not laid out. A strap inside
-the east strip, or an array origin that leaves no strip narrower than the
-strap pitch, would be the next step.
+gained the two tick push outputs, which were not laid out in that run.
+The layouts with the unit port budgets at the start of this section give
+the current figures.
 
 | Figure | Event queue, routed |
 |--------|--------------------:|
@@ -792,8 +869,8 @@ at both corners (258.3 ps at WC, 448.2 ps at BC) and hold at WC (91.1 ps),
 but hold at BC fails by 3.8 ps (-53.8 ps in all), so the target failed.
 Like the front end and the event queue, the time base misses hold at BC by
 a few picoseconds after detailed routing, where the flow no longer repairs
-hold. A hold margin in the flow's repair was not tried. The time base RTL
-gained the stream-start rule of tick sets on e808a13, after this layout.
+hold. That run repaired hold to zero, and the time base RTL gained the
+stream-start rule of tick sets on e808a13, after it.
 
 | Figure | Time base, routed on b4e7bc6 |
 |--------|-----------------------------:|
@@ -809,26 +886,27 @@ gained the stream-start rule of tick sets on e808a13, after this layout.
 | Macros | 0 |
 | Peak memory (MiB) | 8,880 (detailed routing) |
 
-The front end was first run on 995d58f. After clock tree synthesis the
-flow reported 300.1 ps of setup slack and no negative slack, with a minimum
-period of 2,754.9 ps for `core_clk` and 11,011.1 ps for `sample_clk`.
-Global routing took 53 minutes and 1,440 MiB, and its timing repair added
-677 hold buffers in all and ended with no setup violation, with 274.7 ps of
-worst slack in the flow's report. That run was stopped during the first
-iteration of detailed routing. The second run, on 150a75c with the same
-front-end RTL, gave the same figures up to global routing and then routed
-in 2 hours 29 minutes at a peak of 18,891 MiB, from 13,544 violations after
-the first iteration through 2,392, 1,644 and 36 to none. The whole run took
-4 hours 8 minutes on a loaded machine. Setup is met at both corners and
-hold at WC, but hold at BC fails by 6.6 ps (-25.4 ps in all) on registered
-outputs to the unit's ports (`o_index`, `o_instant_count`, `o_rf_core_up`,
+The front end was first run on 995d58f. After clock tree synthesis the flow
+reported 300.1 ps of setup slack and no negative slack, with a minimum
+period of 2,754.9 ps for `core_clk` and 11,011.1 ps for `sample_clk`. Global
+routing took 53 minutes and 1,440 MiB, and its timing repair added 677 hold
+buffers in all and ended with no setup violation, with 274.7 ps of worst
+slack in the flow's report. That run was stopped during the first iteration
+of detailed routing. The second run, on 150a75c with the same front-end RTL,
+gave the same figures up to global routing and then routed in 2 hours 29
+minutes at a peak of 18,891 MiB, from 13,544 violations after the first
+iteration through 2,392, 1,644 and 36 to none. The whole run took 4 hours 8
+minutes on a loaded machine. Setup is met at both corners and hold at WC,
+but hold at BC fails by 6.6 ps (-25.4 ps in all) on registered outputs to
+the unit's ports (`o_index`, `o_instant_count`, `o_rf_core_up`,
 `o_rf_index`). Their hold requirement is the port budget of section 2, 5 %
 of the clock period after the edge (153 ps on `core_clk` and 611 ps on
 `sample_clk`), and the flow repairs hold only up to global routing, with
 estimated parasitics and no margin. The front end is listed as missed after
-two runs with these figures. A hold margin in the repair after global
-routing, or a smaller hold budget on ports that face other units, would be
-the next step. The host interface was run on 619dd14, before the fix of its record writer.
+two runs with these figures, which repaired hold to zero. It was not laid
+out again with the hold margin, because its detailed routing needs about 19
+GB of the shared 24 GiB machine and could not run beside the other layouts.
+The host interface was run on 619dd14, before the fix of its record writer.
 Global placement at 20 % took 55 minutes and 1,261 MiB, and the run was
 stopped in detailed placement.
 
