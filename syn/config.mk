@@ -55,6 +55,14 @@ export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 20 ps above zero. The flow repairs hold only up to
+# global routing, with estimated parasitics, and routed units missed hold at
+# BC by up to 6.6 ps when it was repaired to zero.
+export HOLD_SLACK_MARGIN ?= 20
+
+# -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
 # The host interface has 8,267 ports, for which its die at 40 % had 6,072
@@ -78,8 +86,13 @@ export PLACE_DENSITY      = 0.60
 # Placed by the flow's macro placer against the die edges, beside the pins
 # of the event inputs, the macros left the global router with an overflow
 # of 1,772.
-DGN_DIE_AREA.dgn_evq        = 0 0 218 62
-DGN_CORE_AREA.dgn_evq       = 1 1 217 61
+#
+# The core is 226.8 um wide so that the row keeps its place on the M5 strap
+# pitch of 5.4 um and the strips east and west of it each hold a strap. At
+# 216 um the strip east of the halos held none, and the power grid check
+# found the M1 rails there unconnected.
+DGN_DIE_AREA.dgn_evq        = 0 0 228.8 62
+DGN_CORE_AREA.dgn_evq       = 1 1 227.8 61
 DGN_MACRO_ARRAY.dgn_evq     = 16 7 0
 
 # The code memory's core is sized from its 16 macros, two rows of eight
