@@ -46,7 +46,7 @@ The features below are built and exercised by the tests in `make test`.
 
 | Unit | Features |
 |---|---|
-| Front end | RF input with one CDC FIFO per stream and a four-phase clear handshake in every synchronizer, playback port with backpressure, 48-bit input index, reset offset recording, pulse blanking with pre and post extension and a blanked-sample count, magnitude and sign histograms double-buffered per window, per-stream NCO mixer, decimation by 1, 2, 4 or 8, requantizer |
+| Front end | RF input with one CDC FIFO per stream and a four-phase clear handshake in every synchronizer, playback port with backpressure, 48-bit input index, reset offset recording, pulse blanking with pre and post extension and a blanked-sample count, magnitude and sign histograms double-buffered per window, per-stream NCO mixer, decimation by 1, 2, 4 or 8, requantizer, all computing with the converter levels 2x + 1 of the codes |
 | Sample ring | 163 blocks of 1,024 samples per stream (160 usable), six-slot bank schedule, lane prefetch, acquisition read slot, overrun check at dispatch and at every read |
 | Code generator | Gold codes from two LFSRs of up to 14 stages, memory codes, secondary codes up to 1,024 chips, sine and cosine BOC, noise tap sequence, data/pilot pairs |
 | Correlator lanes | Four lanes at four samples per clock, 32-bit carrier and code NCOs, 3-bit phase table, six complex taps with two spacings, dumps on any sample, pair-mode data dumps, tick latches, two context sets |
@@ -54,9 +54,9 @@ The features below are built and exercised by the tests in `make test`.
 | Acquisition input | Job registers and code table of 32 codes, checks with refusal reasons, ring reader with overrun and stop detection, center-frequency mixer, NCO-controlled integrate-and-dump resampler, 8-bit requantizer, 65,536-point snapshot, search and verification blocks in place or captured afresh, streamed capture of blocks larger than the snapshot in groups of up to 3 FFT_MAX / N bins that share each block, with the group reduced when a block is too short for the engine, half-bin premix, half-block split, LFSR and memory-code replicas with BOC |
 | FFT engine | Forward and inverse 4-parallel radix-2^2 pipelines from 1,024 to 8,192 points, full and half scaling per pass, block floating point with one exponent per pass, signal spectra in banks read at any rotation, four-entry code-spectrum cache with least-recently-used replacement, half-block sum and difference passes, search and dwell sequencer |
 | Detector | Cell powers at four per clock, noncoherent accumulation of up to 255 blocks with exponent alignment in one-port banks, half-block maximum, peak, second peak outside a circular exclusion, noise floor, threshold and ratio compare without division, 32-entry candidate queue, three-bin verification dwells with interpolated Doppler, search and verification records |
-| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background with the events of the searching channel deferred so that other channels pass, index corrections carried again after an NCO write, symbol records |
+| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background with the events of the searching channel deferred so that other channels pass, index corrections carried again after an NCO write and applied to tick latches taken before they reached the context, START and CONFIGURE of a channel with held dumps kept in a store of eight without holding the command queue, symbol records |
 | Loop processor | Costas and atan2 PLL, FLL cross-product, early-minus-late power DLL normalized by a noise-corrected prompt power, bump-jump, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages, return to FLL-assisted pull-in on loss of lock |
-| Time base | Receiver ticks, measurement records, epoch markers with missing and excluded masks, markers that wait for the latch of a channel stopped while its latch is still in the event queue, 1PPS on the sample clock aligned through the recorded index offset |
+| Time base | Receiver ticks with the period and phase taken at enable and each channel's next tick derived after START, tick enable and stream start, measurement records, epoch markers with missing and excluded masks, markers that wait for the latch of a channel stopped while its latch is still in the event queue, 1PPS on the sample clock aligned through the recorded index offset |
 | Host interface | AXI4-Lite registers with an acquisition register window, eight-entry command queue, AXI4 record writer with three rings, producer-index write-back, a drained flag per disabled ring (R_STATUS.IDLE), interrupts |
 
 ## Repository
@@ -208,7 +208,8 @@ times of tests that did not run. A test without a time starts first.
 No test leaves CI silently. A test moved out of `make test` goes to
 `make test-long`, which is run in full before a release, and is named in the
 table below with the reason and its last result. The acquisition rate
-(`top_acq_rate`) and the short accuracy run (`model_accuracy`) stay in
+(`top_acq_rate`) and the short accuracy runs (`model_accuracy`,
+`model_accuracy_pll` and `model_accuracy_dll`) stay in
 `make test`.
 
 | Test | Reason | Last result |
@@ -217,8 +218,8 @@ table below with the reason and its last result. The acquisition rate
 | `top_r1` | full load, 16 channel-samples per clock for 20 ms | passed on a032646, 657 s of processor time with the coverage counters |
 | `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on a032646, 237 s of processor time with the coverage counters |
 | `top_acq_s5_live` | review case S5 on the live RF port: 32 codes over 21 bins, N = 4,096, K = 16, 16.7 million core clocks | passed on a032646, 1,674 s of processor time with the coverage counters |
-| `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed on a032646, 1,770 s of processor time with the coverage counters |
-| `top_tick5` | Channel 3, started with ticks disabled, owes every tick, so ticks 0 to 3 wait in the four-entry queue and ticks 4 and 5 each force the oldest marker out with channel 3 missing. Six ticks at the shortest tick period of 524,288 instants take 3.1 million clocks | passed on a032646, 268 s of processor time with the coverage counters |
+| `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed on 8b9ab5e with the level datapath, about 27 minutes of processor time with the coverage counters |
+| `top_tick5` | Channel 3, started with ticks disabled, takes its next tick when ticks are enabled and latches each of six ticks with channel 6, so every marker counts two records and names no channel missing or excluded, and LAST_MARKED names each tick in turn. Six ticks at the shortest tick period of 524,288 instants take 2.7 million clocks | not yet run on this release |
 | `top_blank` | One satellite on two streams meets a pulse train from 150 ms on. The channel on the blanked stream keeps phase lock at ticks 1 and 2 and the other loses it, and BLANK_COUNT is checked against the model. Three ticks take 1.64 million instants. Blanking stays in `make test` through `top_blank_rf` and `top_blank_edge` | passed on a032646, 176 s of processor time with the coverage counters |
 | `top_pair_boc` | BOC(1,1) sine and cosine pairs with 4,092-chip memory codes, one with bump-jump, and a secondary sync declared in the second 32-sign window. The fifth tick, after the sync, comes at 2.25 million instants. BOC codes stay in `make test` through `top_boc_codes`, secondary sync through `top_r5_r9_sync_pending_pilot_half` and `top_lol_fade_step_pilot` | passed on a032646, 229 s of processor time with the coverage counters |
 | `top_acq_stream` | Streamed searches of two codes of seven bins in groups of six with K = 17 at N = 4,096, two streamed dwells, a half-block streamed search and the refusal of a dwell that cannot keep up, at the live rate of one instant every four clocks: 1.8 million clocks. The streamed dwell stays in `make test` through `top_acq_dwell_streamed`, and a streamed search through `top_acq_overrun` and the acquisition unit tests | passed on a032646, 233 s of processor time with the coverage counters |
@@ -236,8 +237,8 @@ The targets below are run by hand and are not part of `.ci/run`.
 | `make accuracy-pooled` | pooled PLL and DLL jitter and bias of the bit-exact model at both sample rates |
 | `make accuracy-sweep` | code bias and jitter of the model against sample rate, Doppler and spacing |
 | `make accuracy-sweep-pooled` | the conditions of `make accuracy-sweep` pooled over 120 windows each (`ACC_SWEEP_WINDOWS`) |
-| `make synth`, `make synth-unit UNIT=<unit>`, `make synth-lines UNIT=<unit>` | ASAP7 synthesis and timing, and generic gates by source section |
-| `make pnr UNIT=<unit>` | place and route of one unit, with slack at both corners, DRC count and area |
+| `make synth`, `make synth-unit UNIT=<unit>`, `make synth-lines UNIT=<unit>`, `make synth-ports UNIT=<unit>` | ASAP7 synthesis and timing, generic gates by source section, and the combinational port-to-port paths of a unit |
+| `make pnr UNIT=<unit>` | place and route of one unit, with slack at both corners, DRC count, unconstrained endpoints and area |
 | `make gate-units` | the unit tests of the time base and event queue on their synthesized netlists, and on their routed netlists where present, in Icarus Verilog (`make gate-<unit>` for one unit) |
 | `make gate-reset` | the netlist of `make synth` from unknown state through both resets, with every control output checked and the ID register read, in Icarus Verilog |
 | `make gate-reset-host` | the host interface netlist from unknown state through reset, with its handshake outputs checked and the ID register read, in Icarus Verilog |
@@ -282,18 +283,21 @@ requirement's targets are given beside them unchanged.
 | Full load (review finding R1) | 16 channel-samples per clock for 20 ms, no overrun | no overrun, utilization 99.9% (1,636,800 instants over 6,547,217 clocks), with the scheduler after its area cut | `make test.top_r1` (long run, not in `make test`) |
 | Lane issue rate | one beat per clock across block swaps | 12,288 beats in 12,288 clocks, 48 blocks of six channels | `make test T=lane_back2back` |
 | Scheduler at full load | no idle lane clock | 100% busy lane clocks, 2,618,880 of 2,618,880 on four lanes over 654,720 clocks (2 ms), 64 channels | `make test T=sched_full_load` |
-| PLL jitter, 35 dB-Hz, 10 Hz PLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model, pooled: 114.7% (3.975 degrees, standard error 2.0%, bias -0.30 degrees) over 90 windows at 4.092 Msps and 114.8% (3.981 degrees, standard error 2.9%, bias +0.01 degrees) over 60 windows at 16.368 Msps, 1,000 Hz Doppler. Short run: 118.7% over six windows | `make accuracy-pooled`, `make test T=model_accuracy` |
-| DLL jitter, 35 dB-Hz, 1 Hz DLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model, pooled: 143.0% (0.0230 chip, standard error 4.7%, bias -0.0029 chip) over 90 windows at 4.092 Msps, target missed. 102.3% (0.0164 chip, standard error 4.6%, bias -0.0020 chip) over 60 windows at 16.368 Msps, met. Short run: 144.9% over six windows | `make accuracy-pooled`, `make test T=model_accuracy` |
+| PLL jitter, 35 dB-Hz, 10 Hz PLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model with the specified converter levels, pooled: 114.8% (3.980 degrees, standard error 1.9%, bias -0.35 degrees) over 90 windows at 4.092 Msps and 117.8% (4.085 degrees, standard error 2.7%, bias +0.05 degrees) over 60 windows at 16.368 Msps, 1,000 Hz Doppler, met. Short run: 119.1% over six windows | `make accuracy-pooled`, `make test T=model_accuracy_pll` |
+| DLL jitter, 35 dB-Hz, 1 Hz DLL, 1 ms, 500 updates | within 25% of the thermal-noise expression | model with the specified converter levels, pooled: 141.5% (0.0227 chip, standard error 4.5%, bias -0.0040 chip) over 90 windows at 4.092 Msps, target missed. 102.3% (0.0164 chip, standard error 5.0%, bias -0.0025 chip) over 60 windows at 16.368 Msps, met. Short run: 148.0% over six windows | `make accuracy-pooled`, `make test T=model_accuracy_dll` |
 | DLL jitter in the loop unit's closed-loop harness, 35 dB-Hz, 1 Hz DLL, 1 ms | within 25% of the expression | 103% over 25,000 updates, against the true code phase | `make test T=loop_dll_noise` |
-| Loop processor rate | one dump every 128 clocks | 74.4 clocks per dump | `make test T=loop_throughput` |
+| Loop processor rate | one dump every 128 clocks | 72.5 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners, worst slack 125.9 ps (lock unit on 74c3936, a path between ports). After their area cut the scheduler has 175.0 ps, with the START range and code memory checks, and the sample ring 439.5 ps at WC. The time base, placed and routed, has 395.9 ps of setup slack at WC and 7.3 ps of hold slack at BC, with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, tables in `syn/README.md` |
-| Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | the acquisition input (215.2 ps at WC), the FFT engine (678,550 cells, 335.2 ps) and the detector (310.5 ps) meet 3,055 ps before placement at both corners. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). Since then the lock unit (134.1 ps at WC on 73b4320), the scheduler (255.8 ps on 9ef5d07) and the loop processor (559.0 ps on 1932df7) were synthesized with the earlier 40 % budgets only. Placed and routed with the unit port budgets and a 20 ps hold margin, the time base of 6e6b768 has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
+| Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.7% of lines and 96.3% of branches, whole RTL 99.4% of lines and 98.7% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` of `.ci/run` on c6927df | `make test` then `make coverage`, per-unit table in the coverage document |
 
 The accuracy rows are measured on the bit-exact model of the specification,
-as the specification's tracking accuracy section defines them. Each window
+as the specification's tracking accuracy section defines them. The
+samples are the codes of the specified converter, so a converter input v
+gives the code floor(v), and the stream datapath, the lanes and the
+acquisition input compute with the levels 2x + 1 of the codes. Each window
 of 500 updates comes from a run with its own noise seed and opens 1,000 ms
 after START. The bias is the mean error over every pooled window and the
 jitter is the RMS error about it, so a window's own mean is never taken
@@ -302,64 +306,74 @@ through the RTL, adds ticks and symbol records, and reads the channel's
 context back every fourth block over the last 508 updates and every 64th
 block before them. Both runs matched the model at all 571 readbacks and in
 every record, so the RTL's figures are the model's. A run takes about
-12 minutes of processor time.
+27 minutes of processor time with the coverage counters.
 
 The conditions of `make accuracy-sweep` were pooled over 120 windows each by
 `make accuracy-sweep-pooled`, with the sweep's seeds (from 1000 at 4.092 and
-4.1 Msps, from 2000 at 16.368 Msps) on two processes in 55 minutes. The
+4.1 Msps, from 2000 at 16.368 Msps) on two processes in 27 minutes. The
 table below gives the figures. Both jitters are percentages of their
 thermal-noise expressions, and the standard error is that of the DLL
 jitter. Every DLL figure above the 125% that the target allows is marked.
 
 | Sample rate | Doppler | Spacing | Windows | DLL jitter | Standard error | DLL bias | PLL jitter | DLL above 125% |
 |---|---|---|---|---|---|---|---|---|
-| 4.092 Msps | 0 Hz | 1 chip | 120 | 209.3% | 6.7% | +0.0432 chip | 245.4% (standard error 49.1%) | yes |
-| 4.092 Msps | 500 Hz | 1 chip | 120 | 181.5% | 5.4% | +0.0004 chip | 112.3% | yes |
-| 4.092 Msps | 1,000 Hz | 1 chip | 120 | 144.9% | 4.4% | -0.0028 chip | 116.0% | yes |
-| 4.092 Msps | 3,000 Hz | 1 chip | 120 | 110.5% | 4.3% | -0.0048 chip | 114.0% | no |
-| 4.092 Msps | 1,000 Hz | 0.5 chip | 120 | 142.3% | 3.6% | -0.0022 chip | 116.6% | yes |
-| 4.1 Msps | 1,000 Hz | 1 chip | 120 | 107.8% | 3.9% | -0.0004 chip | 113.5% | no |
-| 16.368 Msps | 0 Hz | 1 chip | 120 | 134.0% | 2.7% | +0.0314 chip | 31.0% | yes |
-| 16.368 Msps | 3,000 Hz | 1 chip | 120 | 115.2% | 4.2% | -0.0033 chip | 118.0% | no |
+| 4.092 Msps | 0 Hz | 1 chip | 120 | 209.4% | 8.0% | +0.0428 chip | 31.3% (standard error 1.1%) | yes |
+| 4.092 Msps | 500 Hz | 1 chip | 120 | 185.1% | 5.1% | -0.0001 chip | 112.9% | yes |
+| 4.092 Msps | 1,000 Hz | 1 chip | 120 | 140.5% | 4.1% | -0.0039 chip | 116.4% | yes |
+| 4.092 Msps | 3,000 Hz | 1 chip | 120 | 109.2% | 4.5% | -0.0045 chip | 114.2% | no |
+| 4.092 Msps | 1,000 Hz | 0.5 chip | 120 | 140.4% | 3.7% | -0.0029 chip | 116.6% | yes |
+| 4.1 Msps | 1,000 Hz | 1 chip | 120 | 107.8% | 3.9% | -0.0008 chip | 112.6% | no |
+| 16.368 Msps | 0 Hz | 1 chip | 120 | 134.3% | 2.6% | +0.0313 chip | 298.9% (standard error 49.4%) | yes |
+| 16.368 Msps | 3,000 Hz | 1 chip | 120 | 114.6% | 4.1% | -0.0030 chip | 192.0% (standard error 30.7%) | no |
 
 The two DLL figures at 4.092 Msps and 0 Hz and 500 Hz have standard errors
 above the 5% at which a figure decides a target, although both lie more
 than five standard errors above 125%. Every bias lies within the
-half-sample bound that the sweep checks.
+half-sample bound that the sweep checks, the largest (+0.0313 chip at
+16.368 Msps and 0 Hz, standard error 0.0017 chip) at the bound of 1/32 chip
+within its standard error.
 
 ## Known issues
 
 Each line gives an issue and its reason. Tests that are expected to fail are
 also named in `dv/known_issues.txt`.
 
-- DLL jitter misses its target at 4.092 Msps: 143% of the thermal-noise
-  expression over 90 pooled windows (`make accuracy-pooled`), where 125% is
-  allowed. At exactly four samples per chip the code discriminator of an
-  update moves in one-sample steps, and a code Doppler of 0.65 chip/s moves
-  the steps too slowly for a 1 Hz loop to average them (the sampled replica
-  in the specification's tracking accuracy section). At 16.368 Msps the target
-  is met (102%), and the PLL meets it at both rates. The code bias is
-  -0.003 chip and lies within the half-sample bound of the specification
-  (`make accuracy-sweep`). Earlier attempts changed the discriminator's
-  normalization, and an early and late tap offset of up to half a sample per
-  block gave about 129% in a copy of the model, so the miss is listed after
-  three attempts. `model_accuracy` is listed. Pooled over 120 windows each
-  (`make accuracy-sweep-pooled`, table in Measured results), the DLL is above
-  125% in five conditions of the sweep: 4.092 Msps at 0 Hz (209%), 500 Hz
-  (182%) and 1,000 Hz (145%) of Doppler with 1 chip spacing, 4.092 Msps at
-  1,000 Hz with 0.5 chip spacing (142%), and 16.368 Msps at 0 Hz (134%).
-  All five are at exact multiples of the chip rate with a code Doppler of
-  0.65 chip/s or less, where the sampled replica moves the discriminator in
-  one-sample steps. At 4.1 Msps, no multiple of the chip rate, the DLL
-  gives 108% and meets the target, and at 3,000 Hz it gives 111%
-  (4.092 Msps) and 115% (16.368 Msps).
-- At 0 Hz of Doppler the PLL jitter of the model lies outside the 25% band
-  at both rates: 245% at 4.092 Msps, with a standard error of 49% that
-  leaves the figure undecided, and 31% at 16.368 Msps, below the
-  thermal-noise expression itself (`make accuracy-sweep-pooled`). The
-  conditions of the target have 1,000 Hz of Doppler and meet it. The cause
-  was not investigated, and a carrier phase that stays within one step of
-  the 3-bit phase table over many updates is one unchecked candidate.
+- DLL jitter misses its target at 4.092 Msps: 141.5% of the thermal-noise
+  expression over 90 pooled windows (standard error 4.5%,
+  `make accuracy-pooled`), where 125% is allowed. At exactly four samples
+  per chip the code discriminator of an update moves in one-sample steps,
+  and a code Doppler of 0.65 chip/s moves the steps too slowly for a 1 Hz
+  loop to average them (the sampled replica in the specification's tracking
+  accuracy section). At 16.368 Msps the target is met (102.3%), and the PLL
+  meets it at both rates. The code bias is -0.0040 chip and lies within the
+  half-sample bound of the specification. Earlier attempts changed the
+  discriminator's normalization, and an early and late tap offset of up to
+  half a sample per block gave about 129% in a copy of the model, so the
+  miss is listed after three attempts. `model_accuracy_dll` is listed.
+  Pooled over 120 windows each (`make accuracy-sweep-pooled`, table in
+  Measured results), the DLL is above 125% in five conditions of the sweep:
+  4.092 Msps at 0 Hz (209%), 500 Hz (185%) and 1,000 Hz (141%) of Doppler
+  with 1 chip spacing, 4.092 Msps at 1,000 Hz with 0.5 chip spacing (140%),
+  and 16.368 Msps at 0 Hz (134%). All five are at exact multiples of the
+  chip rate with a code Doppler of 0.65 chip/s or less. At 4.1 Msps, no
+  multiple of the chip rate, the DLL gives 108%, and at 3,000 Hz it gives
+  109% (4.092 Msps) and 115% (16.368 Msps).
+- Outside the target's 1,000 Hz of Doppler the PLL jitter of the model
+  leaves the 25% band in three conditions of `make accuracy-sweep-pooled`.
+  At 4.092 Msps and 0 Hz it is 31.3% of the thermal-noise expression
+  (standard error 1.1%), below the expression itself. At 16.368 Msps it is
+  298.9% at 0 Hz (standard error 49.4%) and 192.0% at 3,000 Hz (standard
+  error 30.7%), both undecided, and at 3,000 Hz a single window of the 120
+  loses phase lock. `make accuracy-pooled` stops at 60 windows at
+  16.368 Msps by its standard-error rule, so a rare loss of lock at that
+  rate can stay unseen there. The cause was not investigated. A carrier
+  phase that stays within one step of the 3-bit phase table at 0 Hz, and
+  cycle slips at 1 ms and 35 dB-Hz, are unchecked candidates.
+- Without mixing, the level sums of a decimated stream lie on a grid of half
+  an output LSB, so the requantizer leaves a bias of up to a quarter of an
+  output LSB, and a blanked instant reaches the lanes as the level of code 0
+  (+1/2 LSB) when SHIFT is 0 and the stream is not decimated (Stream
+  datapath, in the specification).
 - With a sample rate that is an exact multiple of the chip rate (81.84 MHz
   and its decimations), code tracking moves in steps of one sample until code
   Doppler carries the chip edges across the samples, so it is coarse at low
@@ -382,31 +396,40 @@ also named in `dv/known_issues.txt`.
   channels whose code periods are shorter than a block. This is a limit of
   the specification. No top-level run at full load with secondary-code
   searches was made.
-- No unit has a layout that meets every check. The units routed with no DRC
-  violation all meet setup at both corners and hold at WC, and miss hold at
-  BC by a few picoseconds, because the flow repairs hold only up to global
-  routing and with no margin: the time base (`make pnr UNIT=timebase` on
-  b4e7bc6, -3.8 ps), the front end (`make pnr UNIT=fe` on 150a75c, -6.6 ps
-  on registered outputs to its ports, detailed routing at 18,891 MiB) and
-  the event queue (`make pnr UNIT=evq` on 083af75, -5.2 ps), whose final
-  report also failed its power grid check on the rows east of its macros.
-  Each is listed as missed with these figures after two or three runs, and
-  `syn/README.md` gives every figure. The next step for all three is a hold
-  margin in the flow's repair, which was not tried, so the front end's third
-  run with it was not made. The routed time base netlist of b4e7bc6 passes
-  the ten time base unit tests of that commit in Icarus Verilog from unknown
-  flops (`make gate-timebase` on that commit), and the time base RTL has
-  gained the stream-start rule of tick sets since. The event queue's RTL was
-  restructured after its layout (ready from registered state only), and that
-  was not laid out. The code memory was not detail-routed with its new
-  floorplan, and the host interface, floorplanned at 20 % for its 8,267
-  ports, has no routed figure. The correlator lane, lock unit and loop
-  processor have not been laid out, and at the front end's routing memory
-  they are not expected to fit a 24 GiB machine. The rows of the synthesis
-  table name their commits, and those of the acquisition input and loop
-  processor predate their latest RTL changes. The whole-design timing
-  (`make synth`) is of 1333d62, and the whole design is far above the size
-  at which the flow places and routes whole.
+- The time base and the event queue have layouts that meet every check,
+  with the unit port budgets and hold repaired to a 20 ps margin: the time
+  base on the RTL of 6e6b768 (`make pnr UNIT=timebase`, first run, 151.9 ps
+  of setup slack at WC and 9.6 ps of hold slack at BC) and the event queue
+  (`make pnr UNIT=evq` on 97702ef, second run, 21.8 ps and 3.8 ps). The
+  event queue's first run met timing with no DRC violation but failed the
+  final power grid check on the rows east of its macros, which a core two
+  strap pitches wider mends. The worst setup path of both event queue runs
+  is a reset gate of an output, with 21.8 ps left of its 10 % budget. The
+  front end (`make pnr UNIT=fe` on 150a75c) still misses hold at BC by
+  6.6 ps from its run without the margin, and it was not laid out again,
+  because its detailed routing needs about 19 GB of the shared machine. Its
+  RTL has changed since for the converter levels. The new routed netlists
+  have not been simulated, and the gate-level wrapper of the time base
+  (`dv/gate/dgn_timebase_gate.sv`) lacks its new port `o_tick_period`, so
+  `make gate-units` and `make gate-top` need it added with the new netlist.
+  The routed time base netlist of b4e7bc6 passes the ten time base unit
+  tests of that commit (`make gate-timebase` on that commit). The code
+  memory was not detail-routed with its new floorplan, and the host
+  interface, floorplanned at 20 % for its 8,267 ports, has no routed figure.
+  The correlator lane, lock unit and loop processor have not been laid out,
+  and at the front end's routing memory they are not expected to fit a
+  24 GiB machine. `syn/README.md` gives every figure.
+- The assembled design is not laid out whole, so no path between units is
+  timed after placement. The unit port budgets (`syn/README.md` section
+  2.1) make every path between two units, and every chain of port-to-port
+  paths through units, sum to at most one period at the units' own ports.
+  The top level's wires and buffers between units, the skew between the
+  units' clock trees and the top's reset tree (given 5 %) are not timed,
+  and the top-level gates between units (control broadcast fork, release
+  point, code memory arbiter, reset gates of the top's handshake outputs,
+  acquisition wrapper) are timed only by `make synth`, last run on 1333d62
+  before the budgets. The FFT engine's budgets were not timed, because its
+  synthesis takes about two hours.
 - A correlator lane is 75,601 cells (`make synth-unit UNIT=lane`), 21% less
   than the 95,732 of the previous trim and 35% less than at first, where
   several times less was asked. The event path (21,510 cells with its
@@ -426,6 +449,10 @@ also named in `dv/known_issues.txt`.
   and the code memory bound, with its memory flags per channel and a
   multiplier in a second stage of the check, and the START tick flag to
   151,692 cells with 324.0 ps (`make synth-unit UNIT=sched` on e808a13).
+  The next-tick derivation brought it to 182,923 cells with 255.8 ps of
+  slack at WC and 439.0 ps at BC (`make synth-unit UNIT=sched` on
+  9ef5d07). Of the 31,231 cells added, 21,421 are the tick store of 4,096
+  bits, which the RAM wrapper keeps as flops at that size.
 - Mutation testing (`make mutants`, deliberate faults planted in copies of the
   RTL): the table holds 158 rows, and CI runs the 120 of
   `dv/mutants/ci_rows.txt` (`make mutants-ci`, see Running). In one run of
@@ -509,17 +536,40 @@ also named in `dv/known_issues.txt`.
   produces wrong chips. LFSR codes were not measured above 31/32 chip per
   sample, where the generator's short chunk at a period end may also hold a
   lane.
-- A channel started while ticks are disabled latches no tick, and if ticks
-  are enabled later it is in the set of every tick, so each marker waits for
-  it until it stops or a fifth tick forces the marker out with the channel
-  missing (`top_tick5`, a long test). This is the rule of the specification,
-  and a host that enables ticks restarts such channels.
-- The top-level model does not apply the stream-start rule of tick sets,
-  under which a stream's channels join the set of a tick only if the stream
-  started at or before it, and it skips every tick before a channel's first
-  instant where the RTL skips one. No top-level test reaches that case,
-  which was found by reading the model. The unit test
-  `timebase_skipped_tick` checks the rule on the RTL.
+- A channel's next tick is derived by the scheduler within CHANNELS + 4
+  clocks after START, after ticks are enabled and after its stream starts a
+  run, and a tick that arrives before the derivation leaves the channel out
+  (Next tick, in the START section of the specification). The top-level
+  model derives at once, so the top-level tests keep ticks away from those
+  windows, and the windows themselves are checked only by the scheduler's
+  unit tests. Stream starts or tick enables that recur within the window
+  restart the derivation, so the bound can then be exceeded.
+- A lane can latch a tick that never arrives when ticks are disabled after
+  the channel's next tick was derived. The time base drops such a latch, as
+  it has no waiting tick to match, while the top-level model writes a
+  record for it. No test reaches the case, which was found by reading the
+  model.
+- A marker is forced out by a fifth tick only when the latches of a tick's
+  set are held for four tick periods. A channel that far behind its stream
+  is stopped by the overrun rule first, so no top-level test reaches it, and
+  the forcing is checked by the unit test `timebase_fifth` alone.
+- The lock unit carries a secondary or bit sync correction to the context a
+  second time when the declaring block is followed by a block with no dump
+  (a code period above 1,024 samples) and an NCO_WRITE lands after that
+  block's dispatch, because the next dump's generation then differs. Tick
+  latches of the new generation are corrected a second time with it. This
+  was found by reading the RTL and no test runs it.
+- The half-cycle step predicts the blocks in force from the stepping dump's
+  sample index and M times NC. When the next dump comes a sample early or
+  late (NC not a whole number of samples, code Doppler or an integration
+  count correction) and a block boundary lies between, the step runs one
+  block more or less and leaves the carrier 180/j degrees off for a step of
+  j blocks. The specification's Half-cycle step section states this. Its
+  rate was estimated at 0.05% to 0.1% of steps with M = 1 and not measured.
+- A record burst granted in the clock before an error response is seen can
+  still raise AWVALID at the edge that takes that response. The Record
+  writer section of the specification allows it, because the response
+  reaches the arbiter only through a register.
 - `top_evq_search` allows a tracking channel to fall at most four blocks
   behind its stream's write block while seven pilot channels hold dumps for
   their secondary-code searches. The four blocks were derived for the test
