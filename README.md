@@ -219,7 +219,7 @@ table below with the reason and its last result. The acquisition rate
 | `top_rf_live` | live RF input through the CDC FIFOs at 81.84 Msps, 2.3 million core clocks | passed on a032646, 237 s of processor time with the coverage counters |
 | `top_acq_s5_live` | review case S5 on the live RF port: 32 codes over 21 bins, N = 4,096, K = 16, 16.7 million core clocks | passed on a032646, 1,674 s of processor time with the coverage counters |
 | `top_accuracy` | 2 x 1,500 ms at 4.092 Msps, about 12 minutes of processor time | passed on 8b9ab5e with the level datapath, about 27 minutes of processor time with the coverage counters |
-| `top_tick5` | Channel 3, started with ticks disabled, takes its next tick when ticks are enabled and latches each of six ticks with channel 6, so every marker counts two records and names no channel missing or excluded, and LAST_MARKED names each tick in turn. Six ticks at the shortest tick period of 524,288 instants take 2.7 million clocks | not yet run on this release |
+| `top_tick5` | Channel 3, started with ticks disabled, takes its next tick when ticks are enabled and latches each of six ticks with channel 6, so every marker counts two records and names no channel missing or excluded, and LAST_MARKED names each tick in turn. Six ticks at the shortest tick period of 524,288 instants take 2.7 million clocks | passed on e4ef98a, with the coverage counters |
 | `top_blank` | One satellite on two streams meets a pulse train from 150 ms on. The channel on the blanked stream keeps phase lock at ticks 1 and 2 and the other loses it, and BLANK_COUNT is checked against the model. Three ticks take 1.64 million instants. Blanking stays in `make test` through `top_blank_rf` and `top_blank_edge` | passed on a032646, 176 s of processor time with the coverage counters |
 | `top_pair_boc` | BOC(1,1) sine and cosine pairs with 4,092-chip memory codes, one with bump-jump, and a secondary sync declared in the second 32-sign window. The fifth tick, after the sync, comes at 2.25 million instants. BOC codes stay in `make test` through `top_boc_codes`, secondary sync through `top_r5_r9_sync_pending_pilot_half` and `top_lol_fade_step_pilot` | passed on a032646, 229 s of processor time with the coverage counters |
 | `top_acq_stream` | Streamed searches of two codes of seven bins in groups of six with K = 17 at N = 4,096, two streamed dwells, a half-block streamed search and the refusal of a dwell that cannot keep up, at the live rate of one instant every four clocks: 1.8 million clocks. The streamed dwell stays in `make test` through `top_acq_dwell_streamed`, and a streamed search through `top_acq_overrun` and the acquisition unit tests | passed on a032646, 233 s of processor time with the coverage counters |
