@@ -118,8 +118,8 @@ Results
 =======
 
 The figures below were measured by ``make coverage`` on the data of the
-``make test`` of ``.ci/run`` on a clean clone of c6927df, in which all 339
-tests passed or failed as listed (``model_accuracy``). The twiddle ROM of the
+``make test`` on 50ea57e, in which all 364 tests passed or failed as listed
+(``model_accuracy_dll``). The twiddle ROM of the
 FFT carries no counters, so the FFT figures leave out its table lines. The
 two exclusions match four points that no test reached.
 
@@ -135,11 +135,11 @@ two exclusions match four points that no test reached.
      - Branches
      - Branch %
    * - acq
-     - 920
-     - 925
+     - 924
+     - 929
      - 99.5
-     - 410
-     - 414
+     - 408
+     - 412
      - 99.0
    * - codegen
      - 205
@@ -163,11 +163,11 @@ two exclusions match four points that no test reached.
      - 213
      - 99.1
    * - fe
-     - 281
-     - 281
+     - 279
+     - 279
      - 100.0
-     - 132
-     - 132
+     - 134
+     - 134
      - 100.0
    * - fft
      - 866
@@ -191,19 +191,19 @@ two exclusions match four points that no test reached.
      - 166
      - 100.0
    * - lock
-     - 612
-     - 620
-     - 98.7
-     - 320
-     - 327
-     - 97.9
+     - 714
+     - 722
+     - 98.9
+     - 380
+     - 387
+     - 98.2
    * - loop
-     - 886
-     - 898
-     - 98.7
-     - 447
-     - 464
-     - 96.3
+     - 879
+     - 892
+     - 98.5
+     - 437
+     - 456
+     - 95.8
    * - ring
      - 144
      - 144
@@ -212,19 +212,19 @@ two exclusions match four points that no test reached.
      - 54
      - 100.0
    * - sched
-     - 627
-     - 629
+     - 725
+     - 727
      - 99.7
-     - 252
-     - 253
+     - 273
+     - 274
      - 99.6
    * - timebase
-     - 320
-     - 321
+     - 339
+     - 340
      - 99.7
-     - 98
-     - 101
-     - 97.0
+     - 106
+     - 109
+     - 97.2
    * - top
      - 40
      - 40
@@ -233,12 +233,12 @@ two exclusions match four points that no test reached.
      - 25
      - 100.0
    * - total
-     - 6,858
-     - 6,896
-     - 99.4
-     - 3,155
-     - 3,198
-     - 98.7
+     - 7072
+     - 7111
+     - 99.5
+     - 3234
+     - 3279
+     - 98.6
 
 The missed lines lie in small areas of at most seven lines each, the largest
 in the loop unit's discriminators, core and divider, the acquisition input

@@ -215,7 +215,7 @@ entered with its fix and the tests that fail on the design before it.
        seeds with one bias per condition. The target is met at 16.368 Msps
        and missed at 4.092 Msps, where the sampled replica bounds the
        discriminator.
-     - loop_dll_gain, loop_dll_noise, model_accuracy (listed),
+     - loop_dll_gain, loop_dll_noise, model_accuracy_dll (listed),
        make accuracy-pooled, make test.top_accuracy
    * - T2
      - A channel whose phase lock is lost stays in the tracking stage until
