@@ -20,6 +20,7 @@ module dgn_timebase
 
     output sidx_t        o_next_tick_index,
     output logic  [15:0] o_next_tick_num,
+    output logic  [31:0] o_tick_period,
 
     input logic    [CHANNELS-1:0] i_active,
     input stream_t [CHANNELS-1:0] i_ch_stream,
@@ -62,6 +63,7 @@ module dgn_timebase
       .i_index             (i_index),
       .o_next_tick_index   (o_next_tick_index),
       .o_next_tick_num     (o_next_tick_num),
+      .o_tick_period       (o_tick_period),
       .i_active            (i_active),
       .i_ch_stream         (i_ch_stream),
       .i_stream_running    (i_stream_running),
@@ -110,7 +112,7 @@ module dgn_timebase
   always @(negedge i_clk) begin
     if (out_of_reset && i_rst_n === 1'b1) begin
       check(known({o_tick_ready, o_rec_valid}), "handshake outputs known after reset");
-      check(known({o_next_tick_index, o_next_tick_num, o_marked_index, o_marked_num}),
+      check(known({o_next_tick_index, o_next_tick_num, o_tick_period, o_marked_index, o_marked_num}),
             "tick outputs known after reset");
       if (o_rec_valid) begin
         check(known(o_rec), "valid record known");

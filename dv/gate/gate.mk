@@ -28,7 +28,7 @@ GATE_TB.timebase      := tb_timebase
 GATE_SOURCES.timebase := dv/common/dgn_tb_watchdog.sv dv/unit/timebase/tb_timebase.sv
 GATE_FLAGS.timebase   := -P tb_timebase.CHANNELS=64 -P tb_timebase.STREAMS=4
 GATE_TESTS.timebase   := ticks lags late_start stop stop_in_flight stream stream_bound fifth random \
-                         reset first_channel
+                         reset first_channel period_taken enable_again
 GATE_ARGS.timebase     = +TEST=$$test
 GATE_PASS.timebase     = ^timebase_$$test: PASS
 

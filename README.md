@@ -408,12 +408,13 @@ also named in `dv/known_issues.txt`.
   front end (`make pnr UNIT=fe` on 150a75c) still misses hold at BC by
   6.6 ps from its run without the margin, and it was not laid out again,
   because its detailed routing needs about 19 GB of the shared machine. Its
-  RTL has changed since for the converter levels. The new routed netlists
-  have not been simulated, and the gate-level wrapper of the time base
-  (`dv/gate/dgn_timebase_gate.sv`) lacks its new port `o_tick_period`, so
-  `make gate-units` and `make gate-top` need it added with the new netlist.
-  The routed time base netlist of b4e7bc6 passes the ten time base unit
-  tests of that commit (`make gate-timebase` on that commit). The code
+  RTL has changed since for the converter levels. The synthesized time base
+  netlist and the routed one of this layout pass the 13 time base unit
+  tests of the gate-level list in Icarus Verilog from unknown flops
+  (`make gate-timebase`, with the synthesized netlist of fa4c9f5's RTL and
+  the routed netlist of 6e6b768's, which has the same time base RTL). The
+  routed event queue netlist was not simulated, and `make gate-top` was
+  not run on this release. The code
   memory was not detail-routed with its new floorplan, and the host
   interface, floorplanned at 20 % for its 8,267 ports, has no routed figure.
   The correlator lane, lock unit and loop processor have not been laid out,
