@@ -101,21 +101,21 @@ mutant rows below), each as a timed step. Its budget is 90 minutes with the
 whole script pinned to two cores (`taskset -c 0,1 bash .ci/run` on a clean
 clone with an empty `HOME`), and it aims at 30 minutes on eight cores.
 
-`.ci/run` was timed on clean clones of 9fbb92f with an empty `HOME`, two
+`.ci/run` was timed on clean clones of fa4c9f5 with an empty `HOME`, two
 runs side by side on the eight-core development machine. Pinned to cores 0
-and 1 (`taskset -c 0,1`) it passed in 4,137 s (69 minutes): `make lint`
-123 s, `make test` 3,125 s (338 passed, and `model_accuracy` failed
-as listed), `make coverage` 9 s, `make elab` 21 s, `make formal-ci`
-75 s and `make mutants-ci` 783 s (115 rows killed and 5
-waived or proved equivalent). Its `make test` took 2,203 s of processor
-time for the 52 unit models, 825 s for the three top-level models, 367 s
-for the unit tests and 2,713 s for the top-level tests, and the mutant rows
-1,435 s. Pinned to the other six cores (`taskset -c 2-7`) at the same
-time it passed in 1,508 s (25 minutes): `make lint` 17 s, `make test`
-1,061 s, `make coverage` 9 s, `make elab` 24 s, `make formal-ci` 83 s and
-`make mutants-ci` 314 s. It was not timed on all eight cores alone. The
-later commits change only documents and the host testbench's reset test,
-which now reads through a task it shares with the identification test.
+and 1 (`taskset -c 0,1`) it passed in 4,346 s (72 minutes): `make lint`
+37 s, `make test` 3,469 s (363 passed, and `model_accuracy_dll` failed as
+listed), `make coverage` 9 s, `make elab` 18 s, `make formal-ci` 80 s and
+`make mutants-ci` 732 s (115 rows killed and 5 waived or proved
+equivalent). Its `make test` took 2,856 s of processor time for the 52 unit
+models, 826 s for the three top-level models, 349 s for the unit tests and
+2,799 s for the top-level tests. Pinned to the other six cores
+(`taskset -c 2-7`) at the same time it passed in 1,740 s (29 minutes):
+`make lint` 14 s, `make test` 1,268 s, `make coverage` 12 s, `make elab`
+24 s, `make formal-ci` 109 s and `make mutants-ci` 312 s. It was not timed
+on all eight cores alone. The later commits change only documents, the
+time base's gate-level wrapper and the gate-level test list, none of which
+`.ci/run` reads.
 
 ### Coverage in CI
 
