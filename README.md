@@ -115,7 +115,7 @@ models, 826 s for the three top-level models, 349 s for the unit tests and
 24 s, `make formal-ci` 109 s and `make mutants-ci` 312 s. It was not timed
 on all eight cores alone. The later commits change only documents, the
 time base's gate-level wrapper and the gate-level test list, none of which
-`.ci/run` reads.
+the targets of `.ci/run` use.
 
 ### Coverage in CI
 
