@@ -519,8 +519,9 @@ signed 32-bit carrier rate r (cycles per stream sample times 2^32). The pair
 (C, phi) is one 64-bit phase. Sample n is wiped off with phi_n and the next
 sample uses ``(C, phi)_(n+1) = (C, phi)_n + sign_extend(r)`` modulo 2^64.
 The carrier phase and cycle count of every sample therefore equal the start
-values plus the sum of the programmed rates, bit for bit, across any number
-of blocks and context swaps.
+values plus the sum of the programmed rates and of the half-cycle steps
+(2^31 each, see the loop processor), bit for bit, across any number of
+blocks and context swaps.
 
 Carrier wipe-off works on the level of each stream sample (I, Q) in half
 LSBs, ``vI = 2I + 1`` and ``vQ = 2Q + 1``, with I and Q sign-extended from
@@ -922,13 +923,22 @@ count.
 
 A result with apply = 1 whose session and generation match the channel's
 is held in the channel's pending slot, replacing the carrier rate, code rate
-and code_step held there and adding its secondary and integration deltas to
-those held there, each sum reduced modulo its length (S_k, M or D). At the next dispatch the slot is applied to the context:
-the rates and code_step are replaced, each secondary index becomes
-``(s + delta) mod S`` and each integration count ``(m + delta) mod M`` (or D).
-The slot is then emptied. A result whose generation differs is dropped but
-still counts. NCO_WRITE empties the slot, so where a host NCO write and a
-loop result meet on one block the host write wins.
+and code_step held there, adding its secondary and integration deltas to
+those held there, each sum reduced modulo its length (S_k, M or D), and
+setting the slot's sync and half_step flags where the result has them set.
+At the next dispatch the slot is applied to the context: the rates and
+code_step are replaced, each secondary index becomes ``(s + delta) mod S``,
+each integration count ``(m + delta) mod M`` (or D), and with half_step the
+carrier phase (C, phi) becomes ``(C, phi) + 2^31`` modulo 2^64. The slot is
+then emptied. A result whose generation differs is dropped but still
+counts. NCO_WRITE empties the slot, so where a host NCO write and a loop
+result meet on one block the host write wins.
+
+A dispatch that applies a slot with the sync flag set reports the channel
+to the lock unit, two clocks after the dispatch is chosen. The report
+reaches the lock unit before any event of the dispatched block, and tells it
+that the sync correction it keeps pending is now in the context (see
+correction delivery in the lock unit section).
 
 Overrun
 -------

@@ -75,7 +75,11 @@ processed before a correction of an earlier dump reached the context. That
 is the case when the channel holds a correction carried by a dump (sync_valid
 set, at a declaration or carried again) and either the latch lies in the
 block of the last dump that carried it, or the correction is still pending
-and the latch's generation differs from the generation it is pending with.
+(the scheduler has not reported it applied) and the latch's generation
+differs from the generation it is pending with. A block after the carrying
+dump's block is dispatched with the correction applied unless an NCO_WRITE
+lost it first, and a block dispatched after that NCO_WRITE has another
+generation, so these two cases are exactly the blocks processed without it.
 A dump with sample index t belongs to block ``(t - 1) >> 10`` and a latch
 at t to block ``t >> 10``. With ``d = sync_delta`` of that correction the
 unit applies the deltas of the loop result (see index correction under the
@@ -377,13 +381,24 @@ Correction delivery
 
 A declaration's correction reaches the channel only through the loop result
 of its dump, and that result is lost when an NCO_WRITE raises the update
-generation before it is applied. The unit therefore keeps the correction
-pending with the generation of the dump that carried it. At the next
-qualifying dump, before anything else, a pending correction is confirmed and
-dropped when the dump has that generation, because its block was then
-dispatched with the correction applied. A dump of another generation carries
-it again, with sync_valid set and the same sync_delta, and it stays pending
-with the new generation. bit_sync and sec_sync stay set throughout.
+generation before the scheduler applies it: the loop processor or the
+scheduler then drops the result, or the NCO_WRITE empties the pending slot
+that holds it. The unit therefore keeps the correction pending, with the
+generation of the dump that carried it, until the scheduler reports the
+dispatch that applies it to the context (see loop results in the scheduling
+section). The report drops the channel's pending correction. It reaches the
+unit before any event of the dispatched block, and it refers to a
+correction the unit has already carried, because the dispatch waits for the
+loop results of every dump of the block before.
+
+At a qualifying dump, before anything else, a pending correction whose
+generation differs from the dump's was lost, because the dump's block was
+dispatched after the NCO_WRITE that dropped it. The dump carries it again,
+with sync_valid set and the same sync_delta, and it stays pending with the
+new generation. A dump of the pending generation leaves it pending and does
+not carry it, also when it lies in the same block as the dump that carried
+it. A loss of lock drops a pending correction. bit_sync and sec_sync stay
+set throughout.
 
 Secondary-code sync
 -------------------

@@ -249,29 +249,23 @@ half-cycle check. The next update of the channel then computes e_p with the
 two-quadrant form and clears the check. If its normalized prompt has
 ``I < 0``, the update takes a half-cycle step:
 
-* its result carries ``carr_rate + H`` (modulo 2^32), with
-  ``H = floor(2^21 / j)`` and ``j = floor((((t - 1) mod 1,024) + M * NC) / 1,024)``
-  for the dump's sample index t, and H = 0 when j is zero. The channel's
-  last carrier rate excludes H, and the code rate is not aided by it.
+* its result carries ``half_step = 1`` with the rates of the update. The
+  scheduler adds 2^31 to the 64-bit carrier phase (C, phi) at the dispatch
+  that applies the result, the dispatch of the block after the dump's block,
+  so the carrier moves by exactly half a cycle at that block boundary,
+  whatever the sample index of the channel's next dump,
 * the FLL reference is left invalid,
 * the next update of the channel takes ``e_p = 0`` and also leaves the FLL
-  reference invalid,
-* every accepted dump after it, up to and including that next update,
-  returns apply = 1.
+  reference invalid.
 
-A loop result takes effect at the dispatch of the block after its dump's
-block, so the rate with H is in force from the block boundary after the
-stepping dump to the block boundary after the next dump, whose result ends
-the step. With the next dump M * NC samples after the stepping dump, that is
-1,024 * j samples, and the carrier NCO advances by half a cycle to within
-j * 2^-22 cycle. A next dump that falls on the other side of a block
-boundary from sample t + M * NC (when NC is not exactly the number of
-samples per code period, or an integration count correction moves the dump)
-lengthens or shortens the step by one block. The prompts integrated during
-the step are turned by up to half a cycle, so the update that uses them
-takes no phase or frequency error from them. START clears
-the check, and START and NCO_WRITE clear the state that follows a step. Any
-other stage change, including a loss of lock, clears the check.
+The prompts integrated from the stepping dump to the block boundary are
+half a cycle from those after it, so the next update's prompt can have
+either sign and takes no phase or frequency error. An NCO_WRITE that empties
+the scheduler's pending slot before that dispatch discards the step with the
+rest of the result, as it discards any loop result (see loop results in the
+scheduling section). START clears the check, and START and NCO_WRITE clear
+the state that follows a step. Any other stage change, including a loss of
+lock, clears the check.
 
 Tracking sums
 ~~~~~~~~~~~~~
@@ -583,8 +577,7 @@ sequence above. A dump that is not accepted leaves the channel's state
 unchanged and returns apply = 0.
 
 An accepted dump returns apply = 1 when it made a loop update, when it carries
-``sync_valid = 1``, when it carries a bump-jump step or when it follows a
-half-cycle step as given above. The fields of the
+``sync_valid = 1`` or when it carries a bump-jump step. The fields of the
 result are listed in the table below.
 
 .. list-table:: Loop result fields
@@ -598,9 +591,8 @@ result are listed in the table below.
    * - apply
      - 1 as above, otherwise 0
    * - carr_rate
-     - With apply = 1, the rate of this update (with H added on a half-cycle
-       step), or the channel's last carrier rate when the dump made no
-       update. Zero with apply = 0
+     - With apply = 1, the rate of this update, or the channel's last
+       carrier rate when the dump made no update. Zero with apply = 0
    * - code_rate
      - With apply = 1, the clamped rate of this update, or the channel's last
        code rate. Zero with apply = 0
@@ -610,6 +602,10 @@ result are listed in the table below.
      - Index corrections, 0 without sync_valid
    * - integ_delta[1:0]
      - Integration count corrections, 0 without sync_valid
+   * - sync
+     - 1 when apply = 1 and the dump carries ``sync_valid = 1``, otherwise 0
+   * - half_step
+     - 1 when the update takes a half-cycle step, otherwise 0
 
 A partial dump (``partial = 1``) makes no loop update and starts the group's
 alignment wait. It still applies an index correction.
@@ -623,8 +619,7 @@ NCO_WRITE up to three. A dump with valid coefficients and without an
 index correction or a bump-jump step takes at most 128 clocks from its
 acceptance to its result. A coefficient calculation adds up to 600 clocks
 and happens only after CONFIGURE, START and a stage change. An index
-correction adds up to 60 clocks, a bump-jump step up to 40 and a half-cycle
-step up to 80.
+correction adds up to 60 clocks and a bump-jump step up to 40.
 
 Tracking accuracy
 -----------------

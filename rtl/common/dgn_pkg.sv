@@ -288,6 +288,8 @@ package dgn_pkg;
     logic [31:0]              code_step;
     logic [1:0][SEC_W-1:0]    sec_delta;   // added modulo sec_len
     logic [1:0][INTEG_W-1:0]  integ_delta; // added modulo integ
+    logic                     sync;        // the dump carried sync_valid
+    logic                     half_step;   // carrier phase + 2^31 at dispatch
   } loop_update_t;
 
   // ---------------------------------------------------------------------------
