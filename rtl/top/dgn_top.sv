@@ -376,6 +376,8 @@ module dgn_top
   logic                                    lock_chctl_ready;
   logic                                    loop_chctl_ready;
   chctl_t                                  chctl;
+  logic                                    sync_done_valid;
+  ch_t                                     sync_done_channel;
   logic                                    upd_valid;
   logic                                    upd_ready;
   loop_update_t                            upd;
@@ -465,7 +467,9 @@ module dgn_top
     .i_util_clear         (util_clear),
     .i_lane_busy          (lane_busy),
     .o_irq_overrun        (irq_overrun),
-    .o_irq_readback       (irq_readback)
+    .o_irq_readback       (irq_readback),
+    .o_sync_done_valid    (sync_done_valid),
+    .o_sync_done_channel  (sync_done_channel)
   );
 
   // ---------------------------------------------------------------------------
@@ -503,6 +507,8 @@ module dgn_top
     .i_chctl_valid  (lock_chctl_valid),
     .o_chctl_ready  (lock_chctl_ready),
     .i_chctl        (chctl),
+    .i_sync_done_valid   (sync_done_valid),
+    .i_sync_done_channel (sync_done_channel),
     .o_dump_valid   (dump_valid),
     .i_dump_ready   (dump_ready),
     .o_dump         (dump),
