@@ -40,24 +40,21 @@ module dgn_loop_core
   // ---------------------------------------------------------------------------
   // Working registers
   // ---------------------------------------------------------------------------
-  seq_e                        seq_r;
-  seq_e                        seq_nxt;
-  lock_event_t                 dump_r;
-  loop_cfg_t                   cfg_r;
-  filt_state_t                 st_r;
-  loop_update_t                upd_r;
-  logic                        emit_r;
-  logic                        write_r;
-  logic         [         3:0] idx_r;
-  logic         [         3:0] mac_pend_r;
-  mac_bank_t                   mres_r;
-  st_t                         t_r           [7];
-  st_t                         vel_pre_r;
-  logic signed  [        31:0] dc_r;
-  logic signed  [        34:0] code_raw_r;
-  logic         [        31:0] half_r;
-  logic         [BLOCKS_W-1:0] span_blocks_r;
-  logic                        half_end_r;
+  seq_e                seq_r;
+  seq_e                seq_nxt;
+  lock_event_t         dump_r;
+  loop_cfg_t           cfg_r;
+  filt_state_t         st_r;
+  loop_update_t        upd_r;
+  logic                emit_r;
+  logic                write_r;
+  logic         [ 3:0] idx_r;
+  logic         [ 3:0] mac_pend_r;
+  mac_bank_t           mres_r;
+  st_t                 t_r        [7];
+  st_t                 vel_pre_r;
+  logic signed  [31:0] dc_r;
+  logic signed  [34:0] code_raw_r;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -263,17 +260,9 @@ module dgn_loop_core
   // ---------------------------------------------------------------------------
   // Divider
   // ---------------------------------------------------------------------------
-  logic     [ DIV_D_W-1:0] sync_divisor;
-  logic     [OFFSET_W-1:0] last_offset;
-  logic     [  SPAN_W-1:0] span;
-  div_req_t                result_div;
-  div_req_t                div;
-
-  // Results take effect at the next block, so the step rate runs from the
-  // block boundary after this dump to the one after the next dump, M * NC
-  // samples on. The offset is that of sample t - 1 in its block.
-  assign last_offset = dump_r.ev.sidx[OFFSET_W-1:0] - OFFSET_W'(1);
-  assign span = SPAN_W'(cfg_r.integ) * SPAN_W'(cfg_r.nc) + SPAN_W'(last_offset);
+  logic     [DIV_D_W-1:0] sync_divisor;
+  div_req_t               result_div;
+  div_req_t               div;
 
   always_comb begin
     case (idx_r[1:0])
@@ -293,12 +282,6 @@ module dgn_loop_core
         result_div.dividend = 64'h1_0000_0000;
         result_div.divisor  = DIV_D_W'(cfg_r.boc_ratio);
         result_div.bits     = 7'd33;
-      end
-      SQ_HALF_DIV: begin
-        result_div.start    = 1'b1;
-        result_div.dividend = 64'h20_0000;
-        result_div.divisor  = DIV_D_W'(span_blocks_r);
-        result_div.bits     = 7'd22;
       end
       SQ_SYNC_DIV: begin
         result_div.start    = dump_r.lock.sync_valid;
@@ -404,10 +387,7 @@ module dgn_loop_core
       SQ_COMB4:      seq_nxt = SQ_AID;
       SQ_AID:        if (idx_r != '0 && mac_pend_r == '0) seq_nxt = SQ_CODE;
       SQ_CODE:       seq_nxt = SQ_CLAMP;
-      SQ_CLAMP:      seq_nxt = half ? SQ_HALF_SPAN : SQ_SYNC_DIV;
-      SQ_HALF_SPAN:  seq_nxt = SQ_HALF_DIV;
-      SQ_HALF_DIV:   seq_nxt = SQ_HALF_WAIT;
-      SQ_HALF_WAIT:  if (div_done) seq_nxt = SQ_SYNC_DIV;
+      SQ_CLAMP:      seq_nxt = SQ_SYNC_DIV;
       SQ_SYNC_DIV:   seq_nxt = dump_r.lock.sync_valid ? SQ_SYNC_WAIT : SQ_STAGE;
       SQ_SYNC_WAIT: begin
         if (div_done) seq_nxt = (idx_r == 4'd3) ? SQ_STAGE : SQ_SYNC_DIV;
@@ -460,129 +440,116 @@ module dgn_loop_core
   // Datapath
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      half_end_r <= 1'b0;
-    end else begin
-      if (mac_out_valid) begin
-        mres_r[mac_out_tag] <= mac_out;
+    if (mac_out_valid) begin
+      mres_r[mac_out_tag] <= mac_out;
+    end
+
+    case (seq_r)
+      SQ_IDLE: begin
+        if (i_start) begin
+          dump_r         <= i_dump;
+          cfg_r          <= i_cfg;
+          st_r.session   <= i_state.session;
+          st_r.gen       <= i_state.gen;
+          st_r.acc       <= i_state.acc;
+          st_r.vel       <= i_state.vel;
+          st_r.vel_c     <= i_state.vel_c;
+          st_r.carr_seed <= i_state.carr_seed;
+          st_r.code_seed <= i_state.code_seed;
+          st_r.carr_last <= i_state.carr_last;
+          st_r.code_last <= i_state.code_last;
+          emit_r         <= (i_dump.ev.kind == EV_DUMP);
+          write_r        <= accepted && (i_dump.ev.kind == EV_DUMP);
+          upd_r          <= '0;
+        end
       end
 
-      case (seq_r)
-        SQ_IDLE: begin
-          if (i_start) begin
-            dump_r         <= i_dump;
-            cfg_r          <= i_cfg;
-            st_r.session   <= i_state.session;
-            st_r.gen       <= i_state.gen;
-            st_r.acc       <= i_state.acc;
-            st_r.vel       <= i_state.vel;
-            st_r.vel_c     <= i_state.vel_c;
-            st_r.carr_seed <= i_state.carr_seed;
-            st_r.code_seed <= i_state.code_seed;
-            st_r.carr_last <= i_state.carr_last;
-            st_r.code_last <= i_state.code_last;
-            half_r         <= '0;
-            half_end_r     <= i_state.half_skip;
-            emit_r         <= (i_dump.ev.kind == EV_DUMP);
-            write_r        <= accepted && (i_dump.ev.kind == EV_DUMP);
-            upd_r          <= '0;
-          end
-        end
+      SQ_CHECK: begin
+        upd_r.channel <= dump_r.ev.channel;
+        upd_r.session <= dump_r.ev.session;
+        upd_r.gen     <= dump_r.ev.gen;
+      end
 
-        SQ_CHECK: begin
-          upd_r.channel <= dump_r.ev.channel;
-          upd_r.session <= dump_r.ev.session;
-          upd_r.gen     <= dump_r.ev.gen;
-        end
-
-        SQ_BJ_WAIT: begin
-          if (div_done) begin
-            if (div_q > 64'h7FFF_FFFF) begin
-              upd_r.code_step <= jump_up ? 32'h7FFF_FFFF : 32'h8000_0001;
-            end else begin
-              upd_r.code_step <= jump_up ? div_q[31:0] : -div_q[31:0];
-            end
-          end
-        end
-
-        SQ_FILT_WAIT: begin
-          if (mac_pend_r == '0) begin
-            for (int k = 0; k < 7; k++) begin
-              t_r[k] <= st_t'(mres_r[5+k]);
-            end
-          end
-        end
-
-        SQ_COMB1: begin
-          st_r.acc   <= st_r.acc + t_r[2] + t_r[4];
-          st_r.vel_c <= st_r.vel_c + t_r[6];
-        end
-
-        SQ_COMB2: begin
-          vel_pre_r <= st_r.vel + st_r.acc + t_r[1];
-        end
-
-        SQ_COMB3: begin
-          st_r.vel <= vel_pre_r + t_r[3];
-          t_r[6]   <= st_r.vel_c + t_r[5];
-        end
-
-        SQ_COMB4: begin
-          dc_r <= 32'(round16(st_r.vel + t_r[0]));
-        end
-
-        SQ_AID: begin
-          if (idx_r == '0) begin
-            st_r.carr_last <= st_r.carr_seed + dc_r;
-          end
-        end
-
-        SQ_CODE: begin
-          code_raw_r <= 35'(st_r.code_seed) + 35'(mres_r[12]) + 35'(round16(t_r[6]));
-        end
-
-        SQ_CLAMP: begin
-          if (code_raw_r < clamp_lo) begin
-            st_r.code_last <= clamp_lo[31:0];
-          end else if (code_raw_r > clamp_hi) begin
-            st_r.code_last <= clamp_hi[31:0];
+      SQ_BJ_WAIT: begin
+        if (div_done) begin
+          if (div_q > 64'h7FFF_FFFF) begin
+            upd_r.code_step <= jump_up ? 32'h7FFF_FFFF : 32'h8000_0001;
           end else begin
-            st_r.code_last <= code_raw_r[31:0];
+            upd_r.code_step <= jump_up ? div_q[31:0] : -div_q[31:0];
           end
         end
+      end
 
-        SQ_HALF_SPAN: begin
-          span_blocks_r <= BLOCKS_W'(span >> OFFSET_W);
-        end
-
-        // half-cycle step floor(2^21 / blocks), zero for no block
-        SQ_HALF_WAIT: begin
-          if (div_done) half_r <= (span_blocks_r == '0) ? '0 : div_q[31:0];
-        end
-
-        SQ_SYNC_WAIT: begin
-          if (div_done) begin
-            case (idx_r[1:0])
-              2'd0:    upd_r.sec_delta[0] <= div_r[SEC_W-1:0];
-              2'd1:    upd_r.sec_delta[1] <= cfg_r.pair ? div_r[SEC_W-1:0] : '0;
-              2'd2:    upd_r.integ_delta[0] <= div_r[INTEG_W-1:0];
-              default: upd_r.integ_delta[1] <= cfg_r.pair ? div_r[INTEG_W-1:0] : '0;
-            endcase
+      SQ_FILT_WAIT: begin
+        if (mac_pend_r == '0) begin
+          for (int k = 0; k < 7; k++) begin
+            t_r[k] <= st_t'(mres_r[5+k]);
           end
         end
+      end
 
-        SQ_STAGE: begin
-          if (write_r && (update || dump_r.lock.sync_valid || jump || half_end_r)) begin
-            upd_r.apply     <= 1'b1;
-            upd_r.carr_rate <= st_r.carr_last + half_r;
-            upd_r.code_rate <= st_r.code_last;
-          end
-        end
+      SQ_COMB1: begin
+        st_r.acc   <= st_r.acc + t_r[2] + t_r[4];
+        st_r.vel_c <= st_r.vel_c + t_r[6];
+      end
 
-        default: begin
+      SQ_COMB2: begin
+        vel_pre_r <= st_r.vel + st_r.acc + t_r[1];
+      end
+
+      SQ_COMB3: begin
+        st_r.vel <= vel_pre_r + t_r[3];
+        t_r[6]   <= st_r.vel_c + t_r[5];
+      end
+
+      SQ_COMB4: begin
+        dc_r <= 32'(round16(st_r.vel + t_r[0]));
+      end
+
+      SQ_AID: begin
+        if (idx_r == '0) begin
+          st_r.carr_last <= st_r.carr_seed + dc_r;
         end
-      endcase
-    end
+      end
+
+      SQ_CODE: begin
+        code_raw_r <= 35'(st_r.code_seed) + 35'(mres_r[12]) + 35'(round16(t_r[6]));
+      end
+
+      SQ_CLAMP: begin
+        if (code_raw_r < clamp_lo) begin
+          st_r.code_last <= clamp_lo[31:0];
+        end else if (code_raw_r > clamp_hi) begin
+          st_r.code_last <= clamp_hi[31:0];
+        end else begin
+          st_r.code_last <= code_raw_r[31:0];
+        end
+      end
+
+      SQ_SYNC_WAIT: begin
+        if (div_done) begin
+          case (idx_r[1:0])
+            2'd0:    upd_r.sec_delta[0] <= div_r[SEC_W-1:0];
+            2'd1:    upd_r.sec_delta[1] <= cfg_r.pair ? div_r[SEC_W-1:0] : '0;
+            2'd2:    upd_r.integ_delta[0] <= div_r[INTEG_W-1:0];
+            default: upd_r.integ_delta[1] <= cfg_r.pair ? div_r[INTEG_W-1:0] : '0;
+          endcase
+        end
+      end
+
+      SQ_STAGE: begin
+        if (write_r && (update || dump_r.lock.sync_valid || jump)) begin
+          upd_r.apply     <= 1'b1;
+          upd_r.carr_rate <= st_r.carr_last;
+          upd_r.code_rate <= st_r.code_last;
+          upd_r.sync      <= dump_r.lock.sync_valid;
+          upd_r.half_step <= half;
+        end
+      end
+
+      default: begin
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -648,9 +615,14 @@ module dgn_loop_core
       {coef_div != '0, disc_div != '0, result_div != '0}
   ))
   else $error("divider requests overlap in the merge");
-  a_flags_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !half_end_r)
-  else $error("half-cycle end flag not reset");
+  a_half_step_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (seq_r == SQ_DONE && upd_r.half_step) |-> upd_r.apply && update && write_r)
+  else $error("half-cycle step without an accepted loop update");
+  a_sync_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_r == SQ_DONE |-> upd_r.sync == (upd_r.apply && dump_r.lock.sync_valid))
+  else $error("sync flag differs from an applied correction");
 `endif
 
 endmodule

@@ -24,9 +24,6 @@ package dgn_loop_pkg;
   localparam int MAG_W = 25;
   localparam int BJ_W = 9;
   localparam int NC_W = 24;
-  localparam int OFFSET_W = $clog2(BLOCK_SAMPLES);  // sample within a block
-  localparam int SPAN_W = NC_W + INTEG_W + 1;  // M * NC plus a block offset
-  localparam int BLOCKS_W = SPAN_W - OFFSET_W;
   localparam int TC_W = 14;
   localparam int MAC_A_W = 49;
   localparam int MAC_B_W = 33;
@@ -209,9 +206,6 @@ package dgn_loop_pkg;
     SQ_AID,
     SQ_CODE,
     SQ_CLAMP,
-    SQ_HALF_SPAN,
-    SQ_HALF_DIV,
-    SQ_HALF_WAIT,
     SQ_SYNC_DIV,
     SQ_SYNC_WAIT,
     SQ_STAGE,

@@ -242,18 +242,18 @@ extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, 
                            const svBitVecVal *sums, int pll_lock, int bit_sync, int sec_sync,
                            int sync_valid, int sync_delta, int lol_new, int *emit, int *apply,
                            int *carr_rate, int *code_rate, int *code_step, int *sec0, int *sec1,
-                           int *int0, int *int1, int *flags) {
+                           int *int0, int *int1, int *sync, int *half_step, int *flags) {
     Result r{};
     *emit = 0;
     *flags = 0;
     *apply = *carr_rate = *code_rate = *code_step = *sec0 = *sec1 = *int0 = *int1 = 0;
+    *sync = *half_step = 0;
     if (kind != EV_DUMP) return;
     *emit = 1;
     Channel &c = chans[ch];
     St &s = c.st;
     const Cfg &f = c.cfg;
     if (!(c.active && session == s.session && gen == s.gen)) return;
-    const bool ending = s.half_skip;
 
     if (!s.coef_valid) {
         coefficients(f, s);
@@ -313,7 +313,7 @@ extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, 
         int ep, a;
         int64_t mp, mve, mvl;
         // The half-cycle check takes the two-quadrant phase, and a negative
-        // prompt then steps the carrier by half a cycle over the next update
+        // prompt then steps the carrier by half a cycle
         half = s.half_check && nv[4] < 0;
         skip = s.half_skip;
         cordic(nv[4], nv[5], four && !s.half_check, &ep, &mp);
@@ -406,14 +406,7 @@ extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, 
         r.int1 = f.pair ? (int)umod((uint64_t)sync_delta, (uint64_t)f.data_integ) : 0;
     }
 
-    uint32_t h = 0;
-    if (half) {
-        // The step rate runs from the block boundary after this dump to the
-        // one after the next dump, M * NC samples on
-        const uint64_t blocks = (((uint64_t)(sidx - 1) & 1023) + (uint64_t)f.integ * f.nc) >> 10;
-        h = blocks ? (uint32_t)((1ull << 21) / blocks) : 0;
-        r.half = 1;
-    }
+    if (half) r.half = 1;
 
     if (lol_new && s.stage != 0) {
         s.half_check = 0;
@@ -457,9 +450,11 @@ extern "C" void model_dump(int kind, int ch, int session, int gen, int partial, 
         for (auto &v : s.sums) v = 0;
     }
 
-    if (update || sync_valid || jump || ending) {
+    if (update || sync_valid || jump) {
         *apply = 1;
-        *carr_rate = (int)(s.carr_last + h);
+        *sync = sync_valid ? 1 : 0;
+        *half_step = half ? 1 : 0;
+        *carr_rate = (int)s.carr_last;
         *code_rate = (int)s.code_last;
         *code_step = (int)step;
         *sec0 = r.sec0;
@@ -629,6 +624,9 @@ extern "C" void sig_apply(int carr_rate, int code_rate, int code_step) {
     sig.code_rate = (uint32_t)code_rate;
     sig.code_step = code_step;
 }
+
+// Half-cycle step of the replica carrier phase, as the scheduler applies it
+extern "C" void sig_half_step() { sig.phi += 0.5; }
 
 extern "C" double sig_phase_err() { return sig.last_err; }
 extern "C" double sig_phase_full() { return sig.last_err_full; }

@@ -46,6 +46,8 @@ module tb_lockloop
     output int sec1,
     output int int0,
     output int int1,
+    output int sync,
+    output int half_step,
     output int flags
   );
   import "DPI-C" function int model_stage(input int ch);
@@ -62,6 +64,7 @@ module tb_lockloop
     input int code_rate,
     input int code_step
   );
+  import "DPI-C" function void sig_half_step();
   import "DPI-C" function real sig_phase_err();
   import "DPI-C" function real sig_freq_err();
   import "DPI-C" function void sig_set_cn0(input real dbhz);
@@ -168,7 +171,7 @@ module tb_lockloop
 
   always @(posedge i_clk) begin
     if (i_rst_n && dump_valid && dump_ready) begin
-      int emit, apply, cr, kr, ks, s0, s1, m0, m1, flags;
+      int emit, apply, cr, kr, ks, s0, s1, m0, m1, sync, half_step, flags;
       loop_update_t e;
       model_dump(int'(dump.ev.kind), int'(dump.ev.channel), int'(dump.ev.session),
                  int'(dump.ev.gen), int'(dump.ev.partial), longint'(dump.ev.sidx),
@@ -176,7 +179,7 @@ module tb_lockloop
                  pack_sums(dump), int'(dump.lock.pll_lock), int'(dump.lock.bit_sync),
                  int'(dump.lock.sec_sync), int'(dump.lock.sync_valid),
                  int'(dump.lock.sync_delta), int'(dump.lock.lol_new), emit, apply, cr, kr, ks,
-                 s0, s1, m0, m1, flags);
+                 s0, s1, m0, m1, sync, half_step, flags);
       last_lock = dump.lock;
       if (emit != 0) begin
         e                = '0;
@@ -191,6 +194,8 @@ module tb_lockloop
         e.sec_delta[1]   = SEC_W'(s1);
         e.integ_delta[0] = INTEG_W'(m0);
         e.integ_delta[1] = INTEG_W'(m1);
+        e.sync           = sync[0];
+        e.half_step      = half_step[0];
         expected.push_back(e);
       end
     end
@@ -267,6 +272,7 @@ module tb_lockloop
     check(guard < 10000, "loop result for the dump");
     if (last_upd.apply) begin
       sig_apply(int'(last_upd.carr_rate), int'(last_upd.code_rate), int'(last_upd.code_step));
+      if (last_upd.half_step) sig_half_step();
       sec_offset = (sec_offset + int'(last_upd.sec_delta[0])) % 20;
     end
   endtask

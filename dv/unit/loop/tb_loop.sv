@@ -46,6 +46,8 @@ module tb_loop
     output int sec1,
     output int int0,
     output int int1,
+    output int sync,
+    output int half_step,
     output int flags
   );
   import "DPI-C" function int model_stage(input int ch);
@@ -70,6 +72,7 @@ module tb_loop
   import "DPI-C" function void sig_hold_code(input real chips);
   import "DPI-C" function void sig_set_rate(input real hz_per_s);
   import "DPI-C" function void sig_pilot(input real phase);
+  import "DPI-C" function void sig_half_step();
   import "DPI-C" function real sig_phase_full();
 
   // ---------------------------------------------------------------------------
@@ -118,6 +121,7 @@ module tb_loop
     loop_update_t upd;
     int           flags;
     longint       accepted;
+    bit           sync_valid;
   } expect_t;
 
   expect_t     expected[$];
@@ -128,6 +132,9 @@ module tb_loop
   int          coef_runs = 0;
   int          syncs = 0;
   int          halves = 0;
+  int          steps_seen = 0;
+  int          sync_applied = 0;
+  int          sync_refused = 0;
   int          worst_plain = 0;
   int          worst_any = 0;
   int          ready_pct = 100;
@@ -156,7 +163,7 @@ module tb_loop
       model_chctl(int'(chctl.op), int'(chctl.channel), int'(chctl.session), int'(chctl.gen),
                   chctl.shadow);
     end else if (i_rst_n && dump_valid && dump_ready) begin
-      int emit, apply, cr, kr, ks, s0, s1, m0, m1, flags;
+      int emit, apply, cr, kr, ks, s0, s1, m0, m1, sync, half_step, flags;
       expect_t e;
       model_dump(int'(dump.ev.kind), int'(dump.ev.channel), int'(dump.ev.session),
                  int'(dump.ev.gen), int'(dump.ev.partial), longint'(dump.ev.sidx),
@@ -164,7 +171,7 @@ module tb_loop
                  pack_sums(dump), int'(dump.lock.pll_lock), int'(dump.lock.bit_sync),
                  int'(dump.lock.sec_sync), int'(dump.lock.sync_valid),
                  int'(dump.lock.sync_delta), int'(dump.lock.lol_new), emit, apply, cr, kr, ks,
-                 s0, s1, m0, m1, flags);
+                 s0, s1, m0, m1, sync, half_step, flags);
       dumps_taken++;
       if (emit != 0) begin
         e.upd                = '0;
@@ -179,8 +186,11 @@ module tb_loop
         e.upd.sec_delta[1]   = SEC_W'(s1);
         e.upd.integ_delta[0] = INTEG_W'(m0);
         e.upd.integ_delta[1] = INTEG_W'(m1);
+        e.upd.sync           = sync[0];
+        e.upd.half_step      = half_step[0];
         e.flags              = flags;
         e.accepted           = cycle;
+        e.sync_valid         = dump.lock.sync_valid;
         expected.push_back(e);
       end
     end
@@ -190,11 +200,10 @@ module tb_loop
         int limit;
         lat   = int'(cycle - expected[0].accepted);
         limit = 128 + ((expected[0].flags & 1) != 0 ? 600 : 0)
-                + ((expected[0].flags & 2) != 0 ? 60 : 0) + ((expected[0].flags & 4) != 0 ? 40 : 0)
-                + ((expected[0].flags & 32) != 0 ? 80 : 0);
+                + ((expected[0].flags & 2) != 0 ? 60 : 0) + ((expected[0].flags & 4) != 0 ? 40 : 0);
         check(lat <= limit, $sformatf("latency %0d above %0d (flags %0h)", lat, limit,
                                       expected[0].flags));
-        if ((expected[0].flags & 39) == 0 && lat > worst_plain) worst_plain = lat;
+        if ((expected[0].flags & 7) == 0 && lat > worst_plain) worst_plain = lat;
         if (lat > worst_any) worst_any = lat;
         latency_seen++;
       end
@@ -203,13 +212,22 @@ module tb_loop
       check(expected.size() != 0, "loop result without an outstanding pilot dump");
       if (expected.size() != 0) begin
         check(upd == expected[0].upd,
-              $sformatf("result %0d: got ch %0d apply %0d carr %h code %h step %h sec %0d/%0d int %0d/%0d, expected apply %0d carr %h code %h step %h sec %0d/%0d int %0d/%0d",
+              $sformatf("result %0d: got ch %0d apply %0d carr %h code %h step %h sec %0d/%0d int %0d/%0d sync %0d half %0d, expected apply %0d carr %h code %h step %h sec %0d/%0d int %0d/%0d sync %0d half %0d",
                         results, upd.channel, upd.apply, upd.carr_rate, upd.code_rate,
                         upd.code_step, upd.sec_delta[0], upd.sec_delta[1], upd.integ_delta[0],
-                        upd.integ_delta[1], expected[0].upd.apply, expected[0].upd.carr_rate,
-                        expected[0].upd.code_rate, expected[0].upd.code_step,
-                        expected[0].upd.sec_delta[0], expected[0].upd.sec_delta[1],
-                        expected[0].upd.integ_delta[0], expected[0].upd.integ_delta[1]));
+                        upd.integ_delta[1], upd.sync, upd.half_step, expected[0].upd.apply,
+                        expected[0].upd.carr_rate, expected[0].upd.code_rate,
+                        expected[0].upd.code_step, expected[0].upd.sec_delta[0],
+                        expected[0].upd.sec_delta[1], expected[0].upd.integ_delta[0],
+                        expected[0].upd.integ_delta[1], expected[0].upd.sync,
+                        expected[0].upd.half_step));
+        // sync follows the dump's sync_valid only through an applied result
+        check(upd.sync == (upd.apply && expected[0].sync_valid),
+              $sformatf("result %0d: sync %0d with apply %0d and sync_valid %0d", results,
+                        upd.sync, upd.apply, expected[0].sync_valid));
+        if (expected[0].sync_valid && upd.apply) sync_applied++;
+        if (expected[0].sync_valid && !upd.apply) sync_refused++;
+        if (upd.half_step) steps_seen++;
         if (expected[0].upd.apply) applied++;
         if (expected[0].upd.code_step != '0) jumps++;
         if ((expected[0].flags & 1) != 0) coef_runs++;
@@ -408,7 +426,11 @@ module tb_loop
              worst_plain, worst_any);
     check(applied > 500, "enough loop updates applied");
     check(coef_runs > 20, "coefficient calculation exercised");
+    $display("random: sync_valid on %0d applied and %0d refused results", sync_applied,
+             sync_refused);
     check(syncs > 50, "index corrections exercised");
+    check(sync_applied > 50, "sync flag set on applied results");
+    check(sync_refused > 10, "sync flag clear on dumps that were not accepted");
     check(jumps > 5, "bump-jump steps exercised");
     check(worst_plain <= 128, "sustained dump time within 128 clocks");
   endtask
@@ -543,6 +565,7 @@ module tb_loop
       drain();
       if (last_upd.apply) sig_apply(int'(last_upd.carr_rate), int'(last_upd.code_rate),
                                     int'(last_upd.code_step));
+      if (last_upd.half_step) sig_half_step();
       if (trace) $display("trace %0d stage %0d ferr %0.2f perr %0.4f cerr %0.4f apply %0d carr %h",
                           k, model_stage(3), sig_freq_err(), sig_phase_err(), sig_code_err(),
                           last_upd.apply, last_upd.carr_rate);
@@ -623,6 +646,7 @@ module tb_loop
     drain();
     if (last_upd.apply) sig_apply(int'(last_upd.carr_rate), int'(last_upd.code_rate),
                                   int'(last_upd.code_step));
+    if (last_upd.half_step) sig_half_step();
   endtask
 
   // Thermal-noise code jitter of the early-minus-late power discriminator
@@ -733,16 +757,20 @@ module tb_loop
   // Half-cycle step at the switch to the four-quadrant discriminator
   // ---------------------------------------------------------------------------
   // A pilot channel starts half a cycle from the signal with no frequency
-  // error, so its Costas loop holds that phase through stages 0 and 1.
+  // error, so its Costas loop holds that phase through stages 0 and 1. The
+  // harness moves the replica by half a cycle on a result with half_step set.
   task automatic run_half();
-    chctl_t c;
-    real    held = 0.0;
-    real    worst = 0.0;
-    real    err;
-    int     total = 300;
-    int     switch_at = -1;
-    int     n_before = 0;
-    int     stage_was;
+    chctl_t      c;
+    real         held = 0.0;
+    real         worst = 0.0;
+    real         err;
+    real         step_hz = 0.0;
+    int          total = 300;
+    int          switch_at = -1;
+    int          step_at = -1;
+    int          n_before = 0;
+    int          stage_was;
+    logic [31:0] rate_before;
 
     ready_pct = 100;
     sig_init(7311, 0.0, 0.02);
@@ -768,9 +796,15 @@ module tb_loop
     c.shadow[SH_CODE_RATE] = sig_code_rate();
     send_chctl(c);
 
+    rate_before = sig_carr_rate();
     for (int k = 0; k < total; k++) begin
       stage_was = model_stage(2);
       closed_step(k, k >= 150);
+      if (last_upd.half_step) begin
+        step_at = k;
+        step_hz = real'(signed'(last_upd.carr_rate - rate_before)) * 4.092e6 / 4294967296.0;
+      end
+      if (last_upd.apply) rate_before = last_upd.carr_rate;
       err = sig_phase_full();
       if (err < 0) err = -err;
       if (switch_at < 0 && stage_was == 1 && model_stage(2) >= 2) switch_at = k;
@@ -781,47 +815,55 @@ module tb_loop
       if (switch_at >= 0 && k >= switch_at + 4 && err > worst) worst = err;
     end
     held = (n_before > 0) ? held / n_before : 0.0;
-    $display("half: stage 2 entered at update %0d, mean |phase| %0.3f cycle in stage 1, %0d steps, worst |phase| %0.3f cycle after the switch",
-             switch_at, held, halves, worst);
+    $display("half: stage 2 entered at update %0d, mean |phase| %0.3f cycle in stage 1, %0d steps at update %0d, rate change %0.2f Hz on the step, worst |phase| %0.3f cycle after the switch",
+             switch_at, held, steps_seen, step_at, step_hz, worst);
     check(switch_at > 0 && model_stage(2) == 3, "stages 2 and 3 entered");
     check(held > 0.4, "Costas loop held half a cycle in stage 1");
-    check(halves == 1, "one half-cycle step");
+    check(steps_seen == 1 && halves == 1, "one result with half_step set");
+    check(step_hz < 5.0 && step_hz > -5.0, "the stepping result carries the loop rate alone");
     check(worst < 0.1, "phase within 0.1 cycle of the signal from the fourth update after the switch");
   endtask
 
   // ---------------------------------------------------------------------------
   // Half-cycle step against the block boundaries where results take effect
   // ---------------------------------------------------------------------------
-  // The loops have zero bandwidth, so every result carries the seed and only
-  // the step moves the carrier. A result applies from the block boundary
-  // after its dump (the block holding t - 1) until the next applied result.
+  // The loops have zero bandwidth, so every result carries the seed rates and
+  // only the step moves the carrier. A result applies from the block boundary
+  // after its dump (the block holding t - 1) until the next applied result, and
+  // half_step adds half a cycle at that boundary.
   localparam longint BLOCK = longint'(BLOCK_SAMPLES);
 
   function automatic longint boundary_after(input longint t);
     return ((t - 1) / BLOCK + 1) * BLOCK;
   endfunction
 
-  // Dumps 1 and 2 are the updates of stages 0 and 1, dump 3 aligns the group
-  // in stage 3, dump 4 steps and dump 5 ends the step
+  // With TRACK_ACC = 2, dumps 1 and 2 are the updates of stages 0 and 1, dump
+  // 3 aligns the group in stage 3, dump 5 steps, dump 6 is the first dump
+  // after the step without an update and dump 7 is the update after the step.
+  // Dumps from 6 on are moved by shift samples from the M * NC grid.
   task automatic half_span_case(input int nc, input int m, input longint t_step,
-                                output real err_deg);
+                                input int shift, output real err_deg);
     chctl_t      c;
     lock_event_t d;
     logic [31:0] seed;
+    logic [31:0] code_seed;
     logic [31:0] rate;
     longint      t;
     longint      from;
     longint      excess;
     int          steps_before;
+    string       name;
 
+    name = $sformatf("NC %0d M %0d step at %0d next dump shifted %0d", nc, m, t_step, shift);
     seed = $urandom();
+    code_seed = 32'h0400_0000;
     c = '0;
     c.channel = ch_t'(1);
     c.op = CMD_CONFIGURE;
     c.shadow[SH_CFG1] = {11'b0, 5'(m), 16'd1023};
     c.shadow[SH_SPACING] = {5'b0, 11'd1024, 5'b0, 11'd512};
     c.shadow[SH_C0_SEC] = {5'b0, 11'(20 * m), 16'd0};
-    c.shadow[SH_LOOP0+3] = {8'd0, 8'd4, 3'b0, 5'd1, 2'b0, 6'b001100};
+    c.shadow[SH_LOOP0+3] = {8'd0, 8'd4, 3'b0, 5'd2, 2'b0, 6'b001100};
     c.shadow[SH_LOOP0+4] = 32'(nc);
     c.shadow[SH_LOOP0+5] = 32'd2788943;
     c.shadow[SH_LOOP0+6] = {8'd1, 8'd1, 2'b0, 14'd1023};
@@ -831,15 +873,15 @@ module tb_loop
     c.session = ch_session[1];
     c.gen = 8'd3;
     c.shadow[SH_CARR_RATE] = seed;
-    c.shadow[SH_CODE_RATE] = 32'h0400_0000;
+    c.shadow[SH_CODE_RATE] = code_seed;
     send_chctl(c);
 
-    steps_before = halves;
+    steps_before = steps_seen;
     rate   = seed;
     from   = 0;
     excess = 0;
-    for (longint k = 1; k <= 6; k++) begin
-      t = t_step + (k - 4) * longint'(m) * longint'(nc);
+    for (longint k = 1; k <= 9; k++) begin
+      t = t_step + (k - 5) * longint'(m) * longint'(nc) + ((k >= 6) ? longint'(shift) : 0);
       d = '0;
       d.ev.kind = EV_DUMP;
       d.ev.channel = ch_t'(1);
@@ -854,54 +896,75 @@ module tb_loop
       d.lock.pll_lock = 1'b1;
       send_dump(d);
       drain();
+      if (k == 5) begin
+        check(last_upd.apply && last_upd.half_step, {name, ": the stepping update sets half_step"});
+        check(last_upd.carr_rate == seed && last_upd.code_rate == code_seed,
+              {name, ": the stepping update carries its own rates"});
+      end else begin
+        check(!last_upd.half_step, $sformatf("%s: half_step on dump %0d", name, k));
+      end
+      if (k == 6) check(!last_upd.apply, {name, ": no result applied for the dump after the step"});
+      if (k == 7) begin
+        check(last_upd.apply && last_upd.carr_rate == seed,
+              {name, ": the update after the step carries the seed rate"});
+      end
       if (last_upd.apply) begin
         excess += longint'(signed'(rate - seed)) * (boundary_after(t) - from);
+        if (last_upd.half_step) excess += 64'sd2147483648;
         from = boundary_after(t);
         rate = last_upd.carr_rate;
       end
     end
-    check(halves - steps_before == 1,
-          $sformatf("NC %0d M %0d: one half-cycle step, %0d seen", nc, m, halves - steps_before));
-    check(rate == seed, $sformatf("NC %0d M %0d: step ended", nc, m));
+    check(steps_seen - steps_before == 1,
+          $sformatf("%s: one half-cycle step, %0d seen", name, steps_seen - steps_before));
+    check(rate == seed, {name, ": carrier back on the seed rate"});
     err_deg = (real'(excess) / 4294967296.0 - 0.5) * 360.0;
   endtask
 
-  // Stepping dumps at the first, second and last samples of a block, at its
-  // middle and at random offsets
+  // Stepping dumps whose t + M * NC falls on the first and last samples of a
+  // block, at the start, middle and end of a block and at random offsets, each
+  // with the next dump one sample early, on time and one sample late
   task automatic run_half_span();
-    int     ncs[] = '{1024, 1514, 1534, 1555, 2046, 4092};
-    int     offsets[] = '{0, 1, 2, 512, 1023};
+    int     ncs[] = '{1024, 1514, 1534, 1545, 1555, 2046, 4092};
+    int     offsets[] = '{0, 1, 512, 1023};
+    int     shifts[] = '{-1, 0, 1};
     real    err;
     real    worst = 0.0;
     real    case_worst;
     int     cases = 0;
+    longint span;
     longint t_step;
     ready_pct = 100;
     ch_session[1] = 8'd40;
     for (int m = 1; m <= 4; m++) begin
       foreach (ncs[n]) begin
         case_worst = 0.0;
-        for (int r = 0; r < 12; r++) begin
-          int offset;
-          offset = (r < 5) ? offsets[r] : int'($urandom_range(1023));
-          t_step = 64'd409600 + longint'(offset);
-          half_span_case(ncs[n], m, t_step, err);
-          if ((err < 0 ? -err : err) > (case_worst < 0 ? -case_worst : case_worst)) begin
-            case_worst = err;
+        span = longint'(m) * longint'(ncs[n]);
+        for (int r = 0; r < 8; r++) begin
+          if (r == 0) t_step = 64'd409600 - span;
+          else if (r == 1) t_step = 64'd409600 - span - 1;
+          else if (r < 6) t_step = 64'd409600 + longint'(offsets[r-2]);
+          else t_step = 64'd409600 + longint'($urandom_range(1023));
+          foreach (shifts[h]) begin
+            half_span_case(ncs[n], m, t_step, shifts[h], err);
+            if ((err < 0 ? -err : err) > (case_worst < 0 ? -case_worst : case_worst)) begin
+              case_worst = err;
+            end
+            check(err < 1.0e-6 && err > -1.0e-6,
+                  $sformatf("NC %0d M %0d stepping dump at %0d, next dump shifted %0d: carrier %0.3f deg from half a cycle",
+                            ncs[n], m, t_step, shifts[h], err));
+            cases++;
           end
-          check(err < 2.0 && err > -2.0,
-                $sformatf("NC %0d M %0d stepping dump at %0d: step advance %0.2f deg from half a cycle",
-                          ncs[n], m, t_step, err));
-          cases++;
         end
-        $display("half_span: NC %0d M %0d, worst step advance %0.4f deg from half a cycle",
+        $display("half_span: NC %0d M %0d, worst carrier advance %0.4f deg from half a cycle",
                  ncs[n], m, case_worst);
         if ((case_worst < 0 ? -case_worst : case_worst) > (worst < 0 ? -worst : worst)) begin
           worst = case_worst;
         end
       end
     end
-    $display("half_span: %0d cases, worst step advance %0.4f deg from half a cycle", cases, worst);
+    $display("half_span: %0d cases, worst carrier advance %0.4f deg from half a cycle", cases,
+             worst);
   endtask
 
   // ---------------------------------------------------------------------------
