@@ -193,7 +193,8 @@ LockState SpecLock::event(const Event& ev, const ChanCfg&, std::vector<Record>& 
     LockState s = state_of(c);
     c.slip = false;
     // A latch processed before the correction reached the context: in the
-    // block of the dump that carried it, or of a generation that dropped it
+    // block of the dump that carried it, or of a generation that lost it
+    // while it is still pending
     const bool same_block = (ev.sidx >> 10) == c.carry_block;
     const bool dropped = c.pend_valid && ev.gen != c.pend_gen;
     if (c.carry_valid && (same_block || dropped)) {
@@ -210,16 +211,12 @@ LockState SpecLock::event(const Event& ev, const ChanCfg&, std::vector<Record>& 
   bool declared = false, carried = false, lost = false;
   uint32_t delta = 0;
   if (!ev.partial) {
-    // A pending correction is confirmed by a dump of its generation and
-    // carried again by a dump of another
-    if (c.pend_valid) {
-      if (ev.gen == c.pend_gen) {
-        c.pend_valid = false;
-      } else {
-        carried = true;
-        delta = c.pend_delta;
-        c.pend_gen = ev.gen;
-      }
+    // A pending correction of another generation was lost to an NCO_WRITE,
+    // so this dump carries it again
+    if (c.pend_valid && ev.gen != c.pend_gen) {
+      carried = true;
+      delta = c.pend_delta;
+      c.pend_gen = ev.gen;
     }
 
     const int64_t is = sat16(int64_t(ev.si[kTapP]) >> c.prompt_shift);
@@ -609,9 +606,6 @@ LoopResult SpecLoop::dump(const Event& ev, const LockState& lock, const ChanCfg&
   Chan& c = ch_[ev.channel];
   if (!c.active || ev.session != c.session || ev.gen != c.gen) return r;
 
-  // Every dump from the one after a half-cycle step to the next update ends the step
-  const bool ending = c.half_skip;
-
   // Tap sums of the update: VE, E, P, L, VL and AUX
   bool update = false;
   int64_t ti[kTaps], tq[kTaps];
@@ -766,11 +760,6 @@ LoopResult SpecLoop::dump(const Event& ev, const LockState& lock, const ChanCfg&
     code = uint32_t(uint64_t(cr < lo ? lo : (cr > hi ? hi : cr)));
     c.last_carr = carr;
     c.last_code = code;
-
-    // Half-cycle step from the block boundary after this dump to the one
-    // after the next dump, H = floor(2^21 / j)
-    const uint64_t blocks = ((uint64_t(ev.sidx - 1) & 1023) + uint64_t(c.m) * c.nc) >> 10;
-    if (half && blocks) carr += uint32_t((uint64_t(1) << 21) / blocks);
   }
 
   // Stage progress, or the fall back to pull-in on a loss of lock
@@ -801,11 +790,13 @@ LoopResult SpecLoop::dump(const Event& ev, const LockState& lock, const ChanCfg&
     c.group = 0;
     for (int k = 0; k < kTaps; ++k) c.sum_i[k] = c.sum_q[k] = 0;
   }
-  r.apply = update || lock.sync_valid || step != 0 || ending;
+  r.apply = update || lock.sync_valid || step != 0;
   if (r.apply) {
     r.carr_rate = carr;
     r.code_rate = code;
     r.code_step = uint32_t(step);
+    r.sync = lock.sync_valid;
+    r.half_step = half;
   }
   return r;
 }

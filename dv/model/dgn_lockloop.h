@@ -25,6 +25,7 @@ class SpecLock : public LockModel {
   SpecLock(int channels, const std::vector<uint64_t>* codemem);
   void control(int op, int ch, const std::array<uint32_t, 32>& shadow, uint8_t session, uint8_t gen) override;
   LockState event(const Event& ev, const ChanCfg& cfg, std::vector<Record>& symbols) override;
+  void sync_done(int ch) override { ch_[ch].pend_valid = false; }
   bool lol_flag(int ch) const override { return ch_[ch].lol; }
 
  private:
@@ -53,7 +54,7 @@ class SpecLock : public LockModel {
     // Loss of lock
     unsigned run_hi = 0, run_lo = 0, run_fr = 0;
     bool     armed = false, lol = false;
-    // Correction waiting for a dump of its own generation
+    // Correction carried but not yet reported applied
     bool     pend_valid = false;
     uint8_t  pend_gen = 0;
     uint32_t pend_delta = 0;

@@ -657,8 +657,17 @@ void Model::run_block(int chn) {
   const Stream& st = st_[cfg.stream];
   const int64_t b = x.next_block;
 
-  // Pending loop result applied at dispatch
+  // Pending loop result applied at dispatch. The sync report reaches the
+  // lock unit before any event of the block.
+  uint64_t carr_step = 0;
   if (c.slot.valid) {
+    if (c.slot.half_step) {
+      carr_step = uint64_t(1) << 31;
+      const uint64_t ph = ((uint64_t(x.carr_cycles) << 32) | x.carr_phase) + carr_step;
+      x.carr_phase = uint32_t(ph);
+      x.carr_cycles = uint32_t(ph >> 32);
+    }
+    if (c.slot.sync) lock_->sync_done(chn);
     x.carr_rate = c.slot.carr_rate;
     x.code_rate = c.slot.code_rate;
     x.code_step = c.slot.code_step;
@@ -670,7 +679,7 @@ void Model::run_block(int chn) {
     c.slot = Slot{};
   }
   const uint32_t c_eff = x.code_rate + uint32_t(int32_t(x.code_step) >> 10);
-  c.rate_log.push_back(RateLogEntry{uint64_t(b) * kBlockSamples, x.carr_rate, c_eff});
+  c.rate_log.push_back(RateLogEntry{uint64_t(b) * kBlockSamples, x.carr_rate, c_eff, carr_step});
 
   const int64_t off[kTaps] = {int64_t(cfg.spacing2), int64_t(cfg.spacing1), 0,
                               -int64_t(cfg.spacing1), -int64_t(cfg.spacing2), 0};
@@ -801,11 +810,11 @@ void Model::emit(Chan& c, int chn, Event& ev) {
     if (chn == trace_ch) {
       const SpecLoop* sl = dynamic_cast<const SpecLoop*>(loop_);
       std::printf("TRACE ch %d dump sidx %llu blk %llu part %d per %u P %d %d sec %u m %u | lock pll %d fll %d bs %d ss %d "
-                  "cn0 %u sync %d/%u | stage %u apply %d carr %u code %u step %d\n",
+                  "cn0 %u sync %d/%u | stage %u apply %d carr %u code %u step %d half %d\n",
                   chn, (unsigned long long)ev.sidx, (unsigned long long)(ev.sidx / kBlockSamples), ev.partial,
                   ev.periods, ev.si[kTapP], ev.sq[kTapP], ev.sec_idx[0], ev.integ_cnt[0], ls.pll_lock, ls.fll_lock,
                   ls.bit_sync, ls.sec_sync, ls.cn0, ls.sync_valid, ls.sync_delta, sl ? sl->stage(chn) : 99u, lr.apply,
-                  lr.carr_rate, lr.code_rate, int32_t(lr.code_step));
+                  lr.carr_rate, lr.code_rate, int32_t(lr.code_step), lr.half_step);
     }
     if (lr.apply && ev.gen == c.gen) {
       Slot& s = c.slot;
@@ -817,6 +826,8 @@ void Model::emit(Chan& c, int chn, Event& ev) {
         s.sec_delta[k] = (s.sec_delta[k] + lr.sec_delta[k]) % c.cfg.comp[k].sec_len;
         s.integ_delta[k] = s.integ_delta[k] + lr.integ_delta[k];
       }
+      s.sync = s.sync || lr.sync;
+      s.half_step = s.half_step || lr.half_step;
     }
   } else if (ev.kind == kEvTick) {
     tick_record(chn, ev, ls);

@@ -121,6 +121,8 @@ struct LoopResult {
   uint32_t carr_rate = 0, code_rate = 0, code_step = 0;
   uint32_t sec_delta[2]{};
   uint32_t integ_delta[2]{};
+  bool     sync = false;                // the dump carried sync_valid
+  bool     half_step = false;           // carrier phase + 2^31 at dispatch
 };
 
 // -----------------------------------------------------------------------------
@@ -150,6 +152,8 @@ class LockModel {
   virtual void control(int, int, const std::array<uint32_t, 32>&, uint8_t, uint8_t) {}
   // Lock state after the event; symbol records are appended to the vector
   virtual LockState event(const Event&, const ChanCfg&, std::vector<Record>&) { return LockState{}; }
+  // Report of a dispatch that applied a slot with sync set
+  virtual void sync_done(int) {}
   // Loss-of-lock flag for CH_STATUS and the count of declarations
   virtual bool lol_flag(int) const { return false; }
   uint64_t lol_declared = 0;
@@ -174,6 +178,7 @@ struct RateLogEntry {
   uint64_t first_sidx;   // first stream sample the rate applies to
   uint32_t carr_rate;
   uint32_t code_rate_eff;
+  uint64_t carr_step = 0;   // added to (C, phi) before that sample, 0 or 2^31
 };
 
 class Model {
@@ -317,6 +322,7 @@ class Model {
     bool     valid = false;
     uint32_t carr_rate = 0, code_rate = 0, code_step = 0;
     uint32_t sec_delta[2]{}, integ_delta[2]{};
+    bool     sync = false, half_step = false;
   };
 
   struct Chan {

@@ -444,6 +444,385 @@ void secondary_sync() {
   }
 }
 
+// =============================================================================
+// Half-cycle step and sync correction delivery
+// =============================================================================
+// Loop results of every dump, with the stage the loop processor had before it
+class LoopLog : public LoopModel {
+ public:
+  explicit LoopLog(SpecLoop* inner) : inner_(inner) {}
+  void control(int op, int ch, const std::array<uint32_t, 32>& sh, uint8_t session, uint8_t gen) override {
+    inner_->control(op, ch, sh, session, gen);
+  }
+  LoopResult dump(const Event& ev, const LockState& ls, const ChanCfg& cfg) override {
+    const unsigned stage = inner_->stage(ev.channel);
+    const LoopResult r = inner_->dump(ev, ls, cfg);
+    if (ev.kind == kEvDump) entries.push_back(Entry{ev.sidx, stage, r});
+    return r;
+  }
+  struct Entry {
+    uint64_t   sidx;
+    unsigned   stage;
+    LoopResult result;
+  };
+  std::vector<Entry> entries;
+
+ private:
+  SpecLoop* inner_;
+};
+
+// Code memory words written as the host writes them
+void write_code(Model& m, unsigned base, const std::vector<uint8_t>& code) {
+  for (unsigned w = 0; w < (code.size() + 63) / 64; ++w) {
+    uint64_t v = 0;
+    for (unsigned j = 0; j < 64 && 64 * w + j < code.size(); ++j) v |= uint64_t(code[64 * w + j]) << j;
+    m.reg_write(0x80000 + 8 * (base + w), uint32_t(v));
+    m.reg_write(0x80000 + 8 * (base + w) + 4, uint32_t(v >> 32));
+  }
+}
+
+// A GPS C/A pilot at 1,545.5 or 1,544.5 samples per period, started half a
+// cycle off, whose half-cycle step falls at t = 20,983 or 20,984. Its next
+// dump lies one sample after or before the block boundary that
+// t + M * NC predicts.
+void half_step_boundary(bool late) {
+  Params p;
+  p.streams = 1;
+  Model m(p);
+  SpecLoop* spec = dynamic_cast<SpecLoop*>(m.loop_model());
+  LoopLog log(spec);
+  m.set_loop_model(&log);
+
+  // Stimulus
+  const double fs = 1.5455e6, period = late ? 1545.5 : 1544.5, doppler = 2.0e-4;
+  const uint32_t nc = 1545;
+  const double cps = 1023.0 / period * (1.0 + doppler * fs / 1575.42e6);
+  const double first_epoch = late ? 891.25 : 904.75;   // stream samples
+  SignalSource src(p, 36, 2.0);
+  src.set_sample_rate(fs);
+  SignalSpec g;
+  g.primary[0] = gps_ca_code(1);
+  g.cn0_dbhz = 55.14;   // 1.3 LSB against 2 LSB of noise
+  g.chips_per_sample = cps;
+  g.doppler = doppler;
+  auto wr = [&](uint32_t a, uint32_t d) { m.reg_write(a, d); };
+  std::vector<Sample> s(p.streams);
+  wr(0x100, 1);
+  for (int k = 0; k < 8; ++k) {
+    src.next(s.data());
+    m.instant(s.data());
+  }
+  const uint64_t n0 = m.stream_start(0);
+  g.code_phase = 1023.0 * 4 - cps * (double(n0) + first_epoch);
+  src.add(g);
+
+  // One pilot: PLL 15 Hz in stage 1 and 10 Hz in stage 3, no FLL
+  const LfsrProgram lp = gps_ca_program(1);
+  uint32_t sh[32] = {};
+  sh[1] = 1023 | (1u << 16) | (1u << 24);
+  sh[2] = 512 | (1024u << 16);
+  sh[3] = lp.a_taps | (10u << 16) | (10u << 20);
+  sh[4] = lp.b_taps;
+  sh[5] = lp.a_init | (lp.b_init << 16);
+  sh[6] = sh[3];
+  sh[7] = sh[4];
+  sh[8] = sh[5];
+  sh[10] = 16000u | (1u << 16);
+  sh[11] = 16000u | (1u << 16);
+  sh[21] = (15u * 256) | ((10u * 256) << 16);
+  sh[23] = (1u * 256) | ((1u * 256) << 16);
+  sh[24] = 4u | 8u | (1u << 8) | (1u << 16);   // PILOT, NO_SYNC, A = 1
+  sh[25] = nc;
+  sh[26] = 2788943;
+  sh[27] = 1023u | (1u << 16) | (10u << 24);
+  sh[28] = 13107u | (3u << 16) | (4u << 20) | (2u << 24);
+  sh[29] = 0x1E00u | (6u << 16);
+  for (int k = 0; k < 32; ++k) wr(0x400 + 4 * k, sh[k]);
+  wr(0x480, 1);
+
+  // START at block 0, carrier half a cycle off
+  const double pos = src.code_chips(0, double(n0));
+  const double carr0 = src.carrier_cycles(0, double(n0)) + 0.5;
+  wr(0x400 + 4 * 12, uint32_t(int32_t(std::lround(doppler * kTwo32))));
+  wr(0x400 + 4 * 13, uint32_t(int64_t(std::llround((carr0 - std::floor(carr0)) * kTwo32))));
+  wr(0x400 + 4 * 14, uint32_t(std::lround(cps * kTwo32)));
+  wr(0x400 + 4 * 15, uint32_t((pos - std::floor(pos)) * kTwo32));
+  wr(0x400 + 4 * 16, uint32_t(std::floor(pos)) % 1023);
+  wr(0x400 + 4 * 17, 0);
+  wr(0x400 + 4 * 18, 0);
+  wr(0x480, 2 | (1u << 16));
+  const uint32_t start_phase = uint32_t(int64_t(std::llround((carr0 - std::floor(carr0)) * kTwo32)));
+
+  // Full dumps: carrier (C, phi), context rate and error against the signal
+  struct Dump {
+    uint64_t sidx, carr;
+    uint32_t rate;
+    double   error;
+  };
+  std::vector<Dump> dumps;
+  m.on_event = [&](const Event& ev) {
+    if (ev.kind != kEvDump || ev.partial) return;
+    const uint64_t carr = (uint64_t(ev.carr_cycles) << 32) | ev.carr_phase;
+    const double nco = double(uint64_t(carr - start_phase)) / kTwo32;
+    const double truth = src.carrier_cycles(0, double(n0 + ev.sidx)) - src.carrier_cycles(0, double(n0));
+    double e = nco - truth - 0.5;
+    e -= std::round(e);
+    dumps.push_back(Dump{ev.sidx, carr, ev.carr_rate, e});
+  };
+  while (m.index() < n0 + 46000) {
+    src.next(s.data());
+    m.instant(s.data());
+  }
+
+  // The stepping update is the first update in stage 3
+  size_t step_entry = log.entries.size();
+  for (size_t k = 0; k < log.entries.size(); ++k) {
+    if (log.entries[k].stage == 3 && log.entries[k].result.apply) {
+      step_entry = k;
+      break;
+    }
+  }
+  const std::string name = late ? "next dump a sample after" : "next dump a sample before";
+  size_t step_dump = dumps.size();
+  for (size_t k = 0; k < dumps.size() && step_entry < log.entries.size(); ++k) {
+    if (dumps[k].sidx == log.entries[step_entry].sidx) step_dump = k;
+  }
+  if (step_dump < 6 || step_dump + 7 > dumps.size()) {
+    check(false, "half-cycle step, " + name + " the predicted block boundary: no step found");
+    return;
+  }
+
+  // Placement: the next dump in the block after, or before, the one predicted
+  const uint64_t t = dumps[step_dump].sidx, tn = dumps[step_dump + 1].sidx;
+  const uint64_t predicted = (((t - 1) & 1023) + nc) >> 10;
+  const uint64_t actual = ((tn - 1) >> 10) - ((t - 1) >> 10);
+  std::printf("     stepping dump at %llu, next at %llu, %llu block(s) predicted and %llu taken\n",
+              (unsigned long long)t, (unsigned long long)tn, (unsigned long long)predicted,
+              (unsigned long long)actual);
+  check(actual == (late ? predicted + 1 : predicted - 1) && t == (late ? 20983u : 20984u),
+        "half-cycle step, " + name + " the predicted block boundary: placement");
+
+  // Carrier at the next six dumps against the pre-step continuation, which
+  // runs at the rates of the loop results in force at each block
+  const uint64_t half = uint64_t(1) << 31;
+  uint64_t cont = dumps[step_dump].carr;
+  uint32_t rate = dumps[step_dump].rate;
+  uint64_t at = t;
+  bool exact = true;
+  for (size_t k = step_dump + 1; k <= step_dump + 6; ++k) {
+    while (at < dumps[k].sidx) {
+      const uint64_t next = std::min<uint64_t>(dumps[k].sidx, (at / 1024 + 1) * 1024);
+      cont += uint64_t(int64_t(int32_t(rate))) * (next - at);
+      at = next;
+      if (at % 1024 == 0) {
+        for (const auto& e : log.entries) {
+          if (e.sidx <= at && e.result.apply) rate = e.result.carr_rate;
+        }
+      }
+    }
+    const int64_t off = int64_t(dumps[k].carr - cont - half);
+    if (off != 0) {
+      std::printf("     dump at %llu: (C, phi) %+lld from the continuation plus 2^31\n",
+                  (unsigned long long)dumps[k].sidx, (long long)off);
+      exact = false;
+    }
+  }
+  check(exact, "half-cycle step, " + name + " the predicted block boundary: carrier exactly 2^31 from the continuation");
+
+  // Carrier against the signal before and after the step
+  double before = 1.0, after = 0.0;
+  for (size_t k = step_dump - 5; k <= step_dump; ++k) before = std::min(before, std::fabs(dumps[k].error));
+  for (size_t k = step_dump + 1; k <= step_dump + 6; ++k) after = std::max(after, std::fabs(dumps[k].error));
+  std::printf("     carrier from the signal: at least %.3f cycle before the step, at most %.3f cycle after it\n",
+              before, after);
+  check(before > 0.45 && after < 0.03,
+        "half-cycle step, " + name + " the predicted block boundary: carrier within 0.03 cycle of the signal after it");
+}
+
+// A pilot with a memory code and a secondary code started 5 periods ahead,
+// whose secondary sync is declared at dump D in block tb. The NCO_WRITE
+// comes after the write-back of block tb + 1, which holds no dump, or before
+// the dispatch of block tb + 1. With two_in_block, D is followed by another
+// dump of its generation in block tb.
+enum class NcoAt { kAfterNext, kBeforeNext };
+
+void sync_after_nco_write(const std::string& name, unsigned L, double spc, unsigned S, double first_epoch,
+                          NcoAt when, bool two_in_block, unsigned carried_expected) {
+  Params p;
+  p.streams = 1;
+  Model m(p);
+  const double fs = L * spc * 1000.0, doppler = 1.0e-4;
+  const double cps = 1.0 / spc;
+  const uint32_t nc = uint32_t(std::lround(L * spc));
+  const auto primary = random_code(L, 361 + L);
+  const auto secondary = random_code(S, 362 + S);
+  SignalSource src(p, 37, 2.0);
+  src.set_sample_rate(fs);
+  SignalSpec g;
+  g.primary[0] = primary;
+  g.secondary[0] = secondary;
+  g.cn0_dbhz = 50.0;
+  g.chips_per_sample = cps;
+  g.doppler = doppler;
+  auto wr = [&](uint32_t a, uint32_t d) { m.reg_write(a, d); };
+  std::vector<Sample> s(p.streams);
+  write_code(m, 0, primary);
+  write_code(m, 64, secondary);
+  wr(0x304, 700);
+  wr(0x308, 3000);
+  wr(0x300, 1);
+  wr(0x100, 1);
+  for (int k = 0; k < 8; ++k) {
+    src.next(s.data());
+    m.instant(s.data());
+  }
+  const uint64_t n0 = m.stream_start(0);
+  g.code_phase = double(L) * 3 - cps * (double(n0) + first_epoch);
+  src.add(g);
+
+  // Secondary index of the signal's period that holds the replica's chip
+  auto true_sec = [&](uint64_t sidx, uint32_t chip, uint32_t frac) {
+    const double c = src.code_chips(0, double(n0 + sidx));
+    const int64_t k = std::llround((c - chip - frac / kTwo32) / L);
+    return unsigned(((k % int64_t(S)) + S) % S);
+  };
+
+  uint32_t sh[32] = {};
+  sh[0] = (1u << 3) | (1u << 4);
+  sh[1] = L | (1u << 16) | (1u << 24);
+  sh[2] = 512 | (1024u << 16);
+  sh[10] = 64u | (S << 16);
+  sh[11] = 64u | (1u << 16);
+  sh[21] = (15u * 256) | ((10u * 256) << 16);
+  sh[23] = (1u * 256) | ((1u * 256) << 16);
+  sh[24] = 4u | (1u << 8) | (1u << 16);   // PILOT, A = 1
+  sh[25] = nc;
+  sh[26] = 2788943;
+  sh[27] = L | (1u << 16) | (10u << 24);
+  sh[28] = 13107u | (3u << 16) | (4u << 20) | (2u << 24);
+  sh[29] = 0x1E00u | (6u << 16);
+  sh[30] = 2;
+  for (int k = 0; k < 32; ++k) wr(0x400 + 4 * k, sh[k]);
+  wr(0x480, 1);
+
+  // START at block 0 on the true code and carrier, secondary index 5 ahead
+  const double pos = src.code_chips(0, double(n0));
+  const uint32_t chip0 = uint32_t(std::floor(pos)) % L;
+  const unsigned sec0 = (true_sec(0, chip0, uint32_t((pos - std::floor(pos)) * kTwo32)) + 5) % S;
+  const double carr0 = src.carrier_cycles(0, double(n0));
+  const uint32_t carr_rate = uint32_t(int32_t(std::lround(doppler * kTwo32)));
+  const uint32_t code_rate = uint32_t(std::lround(cps * kTwo32));
+  wr(0x400 + 4 * 12, carr_rate);
+  wr(0x400 + 4 * 13, uint32_t(int64_t(std::llround((carr0 - std::floor(carr0)) * kTwo32))));
+  wr(0x400 + 4 * 14, code_rate);
+  wr(0x400 + 4 * 15, uint32_t((pos - std::floor(pos)) * kTwo32));
+  wr(0x400 + 4 * 16, chip0 | (sec0 << 16));
+  wr(0x400 + 4 * 17, 0);
+  wr(0x400 + 4 * 18, 0);
+  wr(0x480, 2 | (1u << 16));
+
+  struct Dump {
+    uint64_t sidx;
+    uint8_t  gen;
+    unsigned sec, truth;
+    bool     sync;
+    unsigned delta;
+  };
+  std::vector<Dump> dumps;
+  m.on_lock = [&](const Event& ev, const LockState& ls) {
+    if (ev.kind != kEvDump || ev.partial) return;
+    dumps.push_back(Dump{ev.sidx, ev.gen, ev.sec_idx[0], true_sec(ev.sidx, ev.chip_idx, ev.code_frac), ls.sync_valid,
+                         ls.sync_delta});
+  };
+
+  // NCO_WRITE with the signal's rates once the declaring block is known
+  int64_t tb = -1, written_at = -1;
+  const uint64_t total = n0 + uint64_t(60 * L * spc);
+  while (m.index() < total) {
+    src.next(s.data());
+    m.instant(s.data());
+    if (tb < 0) {
+      for (const Dump& d : dumps) {
+        if (d.sync) {
+          tb = int64_t((d.sidx - 1) >> 10);
+          break;
+        }
+      }
+    }
+    const int64_t due = when == NcoAt::kAfterNext ? tb + 2 : tb + 1;
+    if (tb >= 0 && written_at < 0 && m.channel_next_block(0) >= due) {
+      written_at = m.channel_next_block(0);
+      wr(0x400 + 4 * 12, carr_rate);
+      wr(0x400 + 4 * 14, code_rate);
+      wr(0x400 + 4 * 15, 0);
+      wr(0x480, 4);
+    }
+  }
+  const std::string what = "sync correction, " + name;
+  if (tb < 0 || written_at < 0) {
+    check(false, what + ": no declaration");
+    return;
+  }
+
+  // Placement of the declaring dump and the NCO_WRITE
+  size_t d0 = 0;
+  while (!dumps[d0].sync) ++d0;
+  unsigned in_tb = 0, in_next = 0;
+  for (size_t k = d0 + 1; k < dumps.size(); ++k) {
+    const int64_t b = int64_t((dumps[k].sidx - 1) >> 10);
+    in_tb += b == tb && dumps[k].gen == dumps[d0].gen;
+    in_next += b == tb + 1;
+  }
+  std::printf("     declared at %llu in block %lld, NCO_WRITE before block %lld, %u later dump(s) in block %lld, "
+              "%u in the next\n",
+              (unsigned long long)dumps[d0].sidx, (long long)tb, (long long)written_at, in_tb, (long long)tb, in_next);
+  const bool placed = written_at == (when == NcoAt::kAfterNext ? tb + 2 : tb + 1) &&
+                      (two_in_block ? in_tb >= 1 : in_next == 0);
+  check(placed, what + ": placement");
+
+  // Corrections carried and the dumps after the last one's block
+  unsigned carried = 0;
+  bool deltas = true;
+  int64_t last_block = tb;
+  for (const Dump& d : dumps) {
+    if (!d.sync) continue;
+    ++carried;
+    deltas &= d.delta == (S - 5) % S;
+    last_block = int64_t((d.sidx - 1) >> 10);
+  }
+  unsigned checked = 0, wrong = 0;
+  for (const Dump& d : dumps) {
+    if (int64_t((d.sidx - 1) >> 10) <= last_block) continue;
+    ++checked;
+    wrong += d.sec != d.truth;
+  }
+  std::printf("     %u dump(s) with sync_valid, %u of %u later dumps off the signal's secondary index\n", carried, wrong,
+              checked);
+  check(carried == carried_expected && deltas,
+        what + ": correction carried " + std::to_string(carried_expected) + " time(s) with delta S0 - 5");
+  check(checked >= 20 && wrong == 0, what + ": secondary index of later dumps true to the signal");
+
+  // Every record with sec_sync set holds the signal's secondary index
+  unsigned records = 0, records_wrong = 0;
+  for (const Record& r : m.meas[0]) {
+    if (!((r.w[0] >> 27) & 1)) continue;
+    ++records;
+    const unsigned truth = true_sec(r.w[7] & kSidxMask, uint32_t(r.w[4] >> 32) & 0x3fff, uint32_t(r.w[4]));
+    records_wrong += (r.w[5] & 0xffff) != truth;
+  }
+  std::printf("     %u of %u records with sec_sync off the signal's secondary index\n", records_wrong, records);
+  check(records >= 20 && records_wrong == 0, what + ": secondary index of records true to the signal");
+}
+
+void sync_delivery() {
+  sync_after_nco_write("NCO_WRITE after the write-back of a block without dump", 1000, 1.3, 25, 260.5,
+                       NcoAt::kAfterNext, false, 1);
+  sync_after_nco_write("NCO_WRITE before the dispatch of a block without dump", 1000, 1.3, 25, 260.5,
+                       NcoAt::kBeforeNext, false, 2);
+  sync_after_nco_write("second dump in the declaring block, then NCO_WRITE", 400, 1.5, 20, 456.0,
+                       NcoAt::kBeforeNext, true, 2);
+}
+
 // Figures of one condition against the thermal-noise expressions
 struct Figures {
   Pooled pll, dll;
@@ -559,6 +938,9 @@ int main(int argc, char** argv) {
     stream_levels();
     records();
     secondary_sync();
+    half_step_boundary(true);
+    half_step_boundary(false);
+    sync_delivery();
   } else {
     std::printf("unknown arguments\n");
     ++failures;
