@@ -428,13 +428,17 @@ void Env::invariants(const Record& r) {
              " but (T - n0) >> DECIM is " + hex(exp_sidx));
   }
 
-  // NCO phases equal the start values plus the programmed increments
+  // NCO phases equal the start values plus the programmed increments and
+  // the half-cycle steps. A step is added before the first sample of its
+  // block, so a tick on that sample carries it.
   const auto& log = m.rate_log(ch);
   unsigned __int128 carr = m.channel_start_phase(ch);
   unsigned __int128 code = (unsigned __int128)m.channel_start_chip(ch) << 32 | m.channel_start_frac(ch);
   for (size_t k = 0; k < log.size(); ++k) {
     const uint64_t first = log[k].first_sidx;
-    if (first >= sidx) break;
+    if (first > sidx) break;
+    carr += log[k].carr_step;
+    if (first == sidx) break;
     const uint64_t last = (k + 1 < log.size()) ? std::min<uint64_t>(log[k + 1].first_sidx, sidx) : sidx;
     const uint64_t n = last - first;
     carr += (unsigned __int128)(__int128(int32_t(log[k].carr_rate)) * __int128(n));

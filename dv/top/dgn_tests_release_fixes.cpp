@@ -193,16 +193,19 @@ constexpr double   kInputRate     = 12.276e6;
 constexpr unsigned kDecim         = 3;
 constexpr unsigned kBlockInstants = 1024u << kDecim;
 constexpr double   kStepDegrees   = 10.0;      // carrier against the signal after the step
-constexpr uint32_t kStepRate      = 1u << 18;  // carrier rate offset that shows a step, about 94 Hz
+constexpr uint64_t kHalfCycle     = 1ull << 31;
+constexpr int32_t  kRateOffsetMax = 1 << 18;   // carrier rate against the signal's, about 94 Hz
+constexpr unsigned kStepBlocks    = 26;        // readbacks end three blocks before the tick
 
 struct StepChan {
   Sat      sat;
   unsigned nc;
-  bool     seen_step = false, ended = false;
-  uint32_t rate_before = 0;
+  unsigned steps = 0;
+  int64_t  step_block = -1;       // block whose first sample took the step
   double   held = 0.0;            // phase against the signal before the step
-  double   after = 0.0;           // and at the first block boundary after it
-  int64_t  step_block = -1, end_block = -1;
+  double   after = 0.0;           // and at the block boundary after it
+  int32_t  rate_offset = 0;       // largest carrier rate offset from the signal's
+  std::vector<std::string> jumps;
 };
 
 double stream_instant(uint64_t n0, uint64_t sample) { return double(n0 + (sample << kDecim)) + 3.5; }
@@ -266,76 +269,89 @@ void t_half_step(Env& e) {
     start_sat(e, chans[k].sat);
   }
 
-  // One readback a block: the step shows in the carrier rate, H above the
-  // loop's own rate, and the phase is read at the boundary where it ends
+  // One readback a block. The phase read at block boundary q must be the
+  // one read at q - 1 plus 1,024 samples of the block's rate, and plus
+  // exactly half a cycle when the dispatch of block q - 1 took the step.
+  // The rate itself never carries a step.
   auto phase_error = [&](int k, const std::array<uint32_t, 16>& rb) {
     const uint64_t block = rb[8] | (uint64_t(rb[9]) << 32);
     const double nco = double(rb[1]) + double(rb[0]) / 4294967296.0;
     return wrap_cycles(src.carrier_cycles(k, stream_instant(n0, block * 1024)) - nco);
   };
-  for (unsigned blk = 0; blk < 60; ++blk) {
+  std::vector<std::array<uint32_t, 16>> last(chans.size());
+  for (unsigned blk = 0; blk < kStepBlocks; ++blk) {
     e.feed(n0 + (w + blk + 1) * kBlockInstants - b.pb_taken);
-    if (blk < 6) continue;
+    if (blk < 5) continue;
     b.run(1500);
-    bool all_ended = true;
     for (size_t k = 0; k < chans.size(); ++k) {
       StepChan& c = chans[k];
-      if (c.ended) continue;
       const auto rb = e.readback(int(k));
       const int64_t block = int64_t(rb[8] | (uint64_t(rb[9]) << 32));
       const int32_t off = int32_t(rb[2] - c.sat.setup.carr_rate);
-      const double err = phase_error(int(k), rb);
-      if (!c.seen_step) {
-        if (std::abs(off) > int32_t(kStepRate)) {
-          c.seen_step = true;
-          c.step_block = block;
-        } else {
-          c.held = err;
-          c.rate_before = rb[2];
+      if (std::abs(off) > std::abs(c.rate_offset)) c.rate_offset = off;
+      if (blk > 5) {
+        const auto& prev = last[k];
+        const int64_t prev_block = int64_t(prev[8] | (uint64_t(prev[9]) << 32));
+        const uint64_t phase = (uint64_t(rb[1]) << 32) | rb[0];
+        const uint64_t prev_phase = (uint64_t(prev[1]) << 32) | prev[0];
+        const uint64_t jump = phase - prev_phase - uint64_t(int64_t(int32_t(rb[2])) * 1024);
+        if (block != prev_block + 1) {
+          c.jumps.push_back("readbacks at blocks " + std::to_string(prev_block) + " and " + std::to_string(block));
+        } else if (jump == kHalfCycle) {
+          if (++c.steps == 1) {
+            c.step_block = prev_block;
+            c.held = phase_error(int(k), prev);
+            c.after = phase_error(int(k), rb);
+          }
+        } else if (jump != 0) {
+          c.jumps.push_back("phase jump " + hex(jump) + " at block " + std::to_string(prev_block));
         }
-      } else if (std::abs(int32_t(rb[2] - c.rate_before)) < int32_t(kStepRate)) {
-        c.ended = true;
-        c.end_block = block;
-        c.after = err;
       }
-      all_ended = all_ended && c.ended;
+      last[k] = rb;
     }
-    if (all_ended) break;
   }
 
-  expect(b.pb_taken < tick, "the steps ended after the tick");
+  expect(b.pb_taken < tick, "the readbacks ran past the tick");
   e.feed(tick + 2 * kBlockInstants - b.pb_taken);
   e.quiesce();
   for (size_t k = 0; k < chans.size(); ++k) e.check_readback(int(k));
-  e.finish();
+  e.drain(100);
 
+  // Steps and the tick against the signal, shown before the records are
+  // checked against the model
   std::vector<std::string> problems;
   for (size_t k = 0; k < chans.size(); ++k) {
     const StepChan& c = chans[k];
     const std::string name = "NC " + std::to_string(c.nc);
-    std::printf("%s: %+.1f degrees before the step, step from block %lld to %lld, %+.1f degrees after it", name.c_str(),
-                360.0 * c.held, (long long)c.step_block, (long long)c.end_block, 360.0 * c.after);
-    if (!c.ended) {
-      std::printf("\n");
-      problems.push_back(name + ": no half-cycle step seen in the carrier rate");
-      continue;
-    }
     const Record r = last_meas(e, int(k));
     const bool lock = (r.w[0] >> 24) & 1;
     const double pli = double(int16_t(uint16_t(r.w[5] >> 48))) / 16384.0;
     const double at_tick =
         wrap_cycles(src.carrier_cycles(int(k), stream_instant(n0, r.w[7] & kSidxMask)) -
                     (double(uint32_t(r.w[2] >> 32)) + double(uint32_t(r.w[2])) / 4294967296.0));
-    std::printf(", %+.1f degrees at the tick, pll_lock %d, PLI %.3f\n", 360.0 * at_tick, lock, pli);
+    std::printf("%s: %u half-cycle steps, the first at block %lld, %+.1f degrees before it, %+.1f degrees a block "
+                "after it, largest rate offset %d, %+.1f degrees at the tick, pll_lock %d, PLI %.3f\n",
+                name.c_str(), c.steps, (long long)c.step_block, 360.0 * c.held, 360.0 * c.after, c.rate_offset,
+                360.0 * at_tick, lock, pli);
+    for (const std::string& j : c.jumps) problems.push_back(name + ": " + j);
+    if (std::abs(c.rate_offset) >= kRateOffsetMax) {
+      problems.push_back(name + ": carrier rate " + std::to_string(c.rate_offset) + " from the signal's, so the "
+                         "step was taken in the rate");
+    }
+    if (!lock) problems.push_back(name + ": pll_lock clear at the tick after the step");
+    if (c.steps != 1) {
+      problems.push_back(name + ": " + std::to_string(c.steps) + " half-cycle phase steps, expected one");
+      continue;
+    }
     if (std::fabs(c.held) < 0.45) problems.push_back(name + ": the carrier was not held half a cycle off in stage 1");
     if (std::fabs(360.0 * c.after) > kStepDegrees) {
       problems.push_back(name + ": carrier " + std::to_string(360.0 * c.after) + " degrees from the signal after the "
                          "half-cycle step");
     }
-    if (!lock) problems.push_back(name + ": pll_lock clear at the tick after the step");
   }
   for (const std::string& p : problems) std::printf("PROBLEM %s\n", p.c_str());
-  expect(problems.empty(), std::to_string(problems.size()) + " channels against the Half-cycle step section");
+  e.finish();
+  expect(problems.empty(), std::to_string(problems.size()) + " problems against the Half-cycle step section");
 }
 
 // =============================================================================
