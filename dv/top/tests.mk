@@ -39,6 +39,7 @@ TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_review.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_ident.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release_fixes.cpp
+TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_half_cross.cpp
 TOP_CXX_HDR  := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h)
 # Cross-unit and bus assertions and the command queue checker, bound into
 # every top-level build
@@ -295,3 +296,11 @@ TESTS += $(addprefix top_,$(TOP_TESTS_RELEASE))
 TOP_TESTS_FIXES := ring_halt_edge half_step start_held
 $(foreach t,$(TOP_TESTS_FIXES),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
 TESTS += $(addprefix top_,$(TOP_TESTS_FIXES))
+
+# Half-cycle steps whose next dump falls a sample after or before the
+# predicted span and in another block, in the default build and in the
+# 2-bit build
+TOP_TESTS_HALF_CROSS := half_cross_late half_cross_early
+$(foreach t,$(TOP_TESTS_HALF_CROSS),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
+$(foreach t,$(TOP_TESTS_HALF_CROSS),$(eval $(call TOP_TEST_RULE,$(t)_min,min,$(t))))
+TESTS += $(addprefix top_,$(TOP_TESTS_HALF_CROSS) $(addsuffix _min,$(TOP_TESTS_HALF_CROSS)))
