@@ -39,6 +39,7 @@ TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_review.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_ident.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release.cpp
 TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_release_fixes.cpp
+TOP_CXX_SRC  += $(TOP_ROOT)/dv/top/dgn_tests_sync_once.cpp
 TOP_CXX_HDR  := $(wildcard $(TOP_ROOT)/dv/top/*.h $(TOP_ROOT)/dv/model/*.h)
 # Cross-unit and bus assertions and the command queue checker, bound into
 # every top-level build
@@ -295,3 +296,10 @@ TESTS += $(addprefix top_,$(TOP_TESTS_RELEASE))
 TOP_TESTS_FIXES := ring_halt_edge half_step start_held
 $(foreach t,$(TOP_TESTS_FIXES),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
 TESTS += $(addprefix top_,$(TOP_TESTS_FIXES))
+
+# Secondary sync correction applied exactly once when an NCO write follows
+# the declaration, with and without a block between them that holds no dump,
+# and with the correction lost in the pending slot
+TOP_TESTS_SYNC_ONCE := sync_once_gap sync_once_nogap sync_once_lost
+$(foreach t,$(TOP_TESTS_SYNC_ONCE),$(eval $(call TOP_TEST_RULE,$(t),default,$(t))))
+TESTS += $(addprefix top_,$(TOP_TESTS_SYNC_ONCE))
