@@ -40,6 +40,10 @@ module dgn_sched
     output logic         o_upd_ready,
     input  loop_update_t i_upd,
 
+    // Sync corrections applied, to the lock unit
+    output logic o_sync_done_valid,
+    output ch_t  o_sync_done_channel,
+
     // Streams and ring
     input  blk_t  [STREAMS-1:0]      i_wblock,
     output blk_t  [STREAMS-1:0]      o_release,
@@ -117,6 +121,8 @@ module dgn_sched
   lengths_t [CHANNELS-1:0] lengths_r;
   logic     [CHANNELS-1:0] slot_valid_r;
   deltas_t  [CHANNELS-1:0] slot_deltas_r;
+  logic     [CHANNELS-1:0] slot_sync_r;
+  logic     [CHANNELS-1:0] slot_half_step_r;
 
   logic     [CHANNELS-1:0] active_nxt;
   logic     [CHANNELS-1:0] configured_nxt;
@@ -131,6 +137,8 @@ module dgn_sched
   lengths_t [CHANNELS-1:0] lengths_nxt;
   logic     [CHANNELS-1:0] slot_valid_nxt;
   deltas_t  [CHANNELS-1:0] slot_deltas_nxt;
+  logic     [CHANNELS-1:0] slot_sync_nxt;
+  logic     [CHANNELS-1:0] slot_half_step_nxt;
 
   // Command hold
   logic                    cmd_wait_valid;
@@ -176,36 +184,40 @@ module dgn_sched
       .CHANNELS(CHANNELS),
       .STREAMS (STREAMS)
   ) u_disp (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ready       (ready),
-      .i_block_set   (block_set),
-      .i_stream      (stream_r),
-      .i_next_block  (next_block_r),
-      .i_session     (session_r),
-      .i_gen         (gen_r),
-      .i_slot_valid  (slot_valid_r),
-      .i_slot_deltas (slot_deltas_r),
-      .i_wblock      (wblock_r),
-      .i_hold        (hold_dispatch),
-      .i_err_busy    (err_disp_busy),
-      .o_dispatch    (fire_dispatch),
-      .o_overrun     (fire_overrun),
-      .o_index       (check_index),
-      .o_block       (check_block),
-      .o_wblock      (check_wblock),
-      .o_read_valid  (read_valid),
-      .o_read_index  (read_index),
-      .i_ctx         (ctx_rdata),
-      .i_cfg         (cfg_rdata),
-      .i_rates       (slot_rdata),
-      .i_tick_fresh  (tick_fresh),
-      .i_tick        (tick_rdata),
-      .i_tick_period (i_tick_period),
-      .i_stream_decim(i_stream_decim),
-      .o_disp_valid  (o_disp_valid),
-      .i_disp_ready  (i_disp_ready),
-      .o_disp        (o_disp)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ready         (ready),
+      .i_block_set     (block_set),
+      .i_stream        (stream_r),
+      .i_next_block    (next_block_r),
+      .i_session       (session_r),
+      .i_gen           (gen_r),
+      .i_slot_valid    (slot_valid_r),
+      .i_slot_deltas   (slot_deltas_r),
+      .i_slot_sync     (slot_sync_r),
+      .i_slot_half_step(slot_half_step_r),
+      .i_wblock        (wblock_r),
+      .i_hold          (hold_dispatch),
+      .i_err_busy      (err_disp_busy),
+      .o_dispatch      (fire_dispatch),
+      .o_overrun       (fire_overrun),
+      .o_index         (check_index),
+      .o_block         (check_block),
+      .o_wblock        (check_wblock),
+      .o_read_valid    (read_valid),
+      .o_read_index    (read_index),
+      .i_ctx           (ctx_rdata),
+      .i_cfg           (cfg_rdata),
+      .i_rates         (slot_rdata),
+      .i_tick_fresh    (tick_fresh),
+      .i_tick          (tick_rdata),
+      .i_tick_period   (i_tick_period),
+      .i_stream_decim  (i_stream_decim),
+      .o_disp_valid    (o_disp_valid),
+      .i_disp_ready    (i_disp_ready),
+      .o_disp          (o_disp),
+      .o_sync_valid    (o_sync_done_valid),
+      .o_sync_channel  (o_sync_done_channel)
   );
 
   // ===========================================================================
@@ -541,18 +553,20 @@ module dgn_sched
   // Events on one channel are exclusive except for a loop result, which can
   // meet a write-back or a command. Later statements take priority.
   always_comb begin
-    active_nxt      = active_r;
-    configured_nxt  = configured_r;
-    in_flight_nxt   = in_flight_r;
-    overrun_nxt     = overrun_r;
-    started_nxt     = started_r;
-    session_nxt     = session_r;
-    gen_nxt         = gen_r;
-    owed_nxt        = owed_r;
-    stream_nxt      = stream_r;
-    lengths_nxt     = lengths_r;
-    slot_valid_nxt  = slot_valid_r;
-    slot_deltas_nxt = slot_deltas_r;
+    active_nxt         = active_r;
+    configured_nxt     = configured_r;
+    in_flight_nxt      = in_flight_r;
+    overrun_nxt        = overrun_r;
+    started_nxt        = started_r;
+    session_nxt        = session_r;
+    gen_nxt            = gen_r;
+    owed_nxt           = owed_r;
+    stream_nxt         = stream_r;
+    lengths_nxt        = lengths_r;
+    slot_valid_nxt     = slot_valid_r;
+    slot_deltas_nxt    = slot_deltas_r;
+    slot_sync_nxt      = slot_sync_r;
+    slot_half_step_nxt = slot_half_step_r;
 
     // Loop result
     if (upd_count) begin
@@ -562,6 +576,8 @@ module dgn_sched
       slot_valid_nxt[upd_index] = 1'b1;
       slot_deltas_nxt[upd_index] = slot_valid_r[upd_index] ?
           deltas_add(slot_deltas_r[upd_index], upd_deltas, lengths_r[upd_index]) : upd_deltas;
+      slot_sync_nxt[upd_index]      = slot_sync_r[upd_index] || upd_r.sync;
+      slot_half_step_nxt[upd_index] = slot_half_step_r[upd_index] || upd_r.half_step;
     end
 
     // Write-back commit
@@ -576,8 +592,10 @@ module dgn_sched
 
     // Dispatch
     if (fire_dispatch) begin
-      in_flight_nxt[check_index]  = 1'b1;
-      slot_valid_nxt[check_index] = 1'b0;
+      in_flight_nxt[check_index]      = 1'b1;
+      slot_valid_nxt[check_index]     = 1'b0;
+      slot_sync_nxt[check_index]      = 1'b0;
+      slot_half_step_nxt[check_index] = 1'b0;
     end
     if (fire_overrun) begin
       active_nxt[check_index]  = 1'b0;
@@ -596,16 +614,15 @@ module dgn_sched
       started_nxt[do_index]    = 1'b1;
       session_nxt[do_index]    = session_r[do_index] + 1'b1;
       owed_nxt[do_index]       = '0;
-      slot_valid_nxt[do_index] = 1'b0;
     end
     if (do_stop) begin
       active_nxt[do_index] = 1'b0;
     end
     if (do_start || do_nco) begin
-      gen_nxt[do_index] = gen_r[do_index] + 1'b1;
-    end
-    if (do_nco) begin
-      slot_valid_nxt[do_index] = 1'b0;
+      gen_nxt[do_index]            = gen_r[do_index] + 1'b1;
+      slot_valid_nxt[do_index]     = 1'b0;
+      slot_sync_nxt[do_index]      = 1'b0;
+      slot_half_step_nxt[do_index] = 1'b0;
     end
   end
 
@@ -618,27 +635,31 @@ module dgn_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r     <= '0;
-      configured_r <= '0;
-      in_flight_r  <= '0;
-      overrun_r    <= '0;
-      started_r    <= '0;
-      session_r    <= '0;
-      gen_r        <= '0;
-      owed_r       <= '0;
-      stream_r     <= '0;
-      slot_valid_r <= '0;
+      active_r         <= '0;
+      configured_r     <= '0;
+      in_flight_r      <= '0;
+      overrun_r        <= '0;
+      started_r        <= '0;
+      session_r        <= '0;
+      gen_r            <= '0;
+      owed_r           <= '0;
+      stream_r         <= '0;
+      slot_valid_r     <= '0;
+      slot_sync_r      <= '0;
+      slot_half_step_r <= '0;
     end else begin
-      active_r     <= active_nxt;
-      configured_r <= configured_nxt;
-      in_flight_r  <= in_flight_nxt;
-      overrun_r    <= overrun_nxt;
-      started_r    <= started_nxt;
-      session_r    <= session_nxt;
-      gen_r        <= gen_nxt;
-      owed_r       <= owed_nxt;
-      stream_r     <= stream_nxt;
-      slot_valid_r <= slot_valid_nxt;
+      active_r         <= active_nxt;
+      configured_r     <= configured_nxt;
+      in_flight_r      <= in_flight_nxt;
+      overrun_r        <= overrun_nxt;
+      started_r        <= started_nxt;
+      session_r        <= session_nxt;
+      gen_r            <= gen_nxt;
+      owed_r           <= owed_nxt;
+      stream_r         <= stream_nxt;
+      slot_valid_r     <= slot_valid_nxt;
+      slot_sync_r      <= slot_sync_nxt;
+      slot_half_step_r <= slot_half_step_nxt;
     end
   end
 
@@ -837,6 +858,17 @@ module dgn_sched
       owed_idle_negative[c] = active_r[c] && !in_flight_r[c] && (owed_r[c] < 0);
     end
   end
+
+  a_sync_done_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sync_done_valid |-> 32'(o_sync_done_channel) < CHANNELS &&
+      in_flight_r[o_sync_done_channel[INDEX_W-1:0]])
+  else $error("dgn_sched: sync report for a channel not dispatched");
+
+  a_slot_flags_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((slot_sync_r | slot_half_step_r) & ~slot_valid_r) == '0)
+  else $error("dgn_sched: sync or half_step flag in an empty pending slot");
 
   a_owed_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_idle_negative == '0)

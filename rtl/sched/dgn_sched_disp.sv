@@ -22,6 +22,8 @@ module dgn_sched_disp
     input gen_t     [CHANNELS-1:0] i_gen,
     input logic     [CHANNELS-1:0] i_slot_valid,
     input deltas_t  [CHANNELS-1:0] i_slot_deltas,
+    input logic     [CHANNELS-1:0] i_slot_sync,
+    input logic     [CHANNELS-1:0] i_slot_half_step,
     input blk_t     [ STREAMS-1:0] i_wblock,
     input logic                    i_hold,
     input logic                    i_err_busy,
@@ -47,7 +49,11 @@ module dgn_sched_disp
     // Lanes
     output logic      [LANES-1:0] o_disp_valid,
     input  logic      [LANES-1:0] i_disp_ready,
-    output dispatch_t [LANES-1:0] o_disp
+    output dispatch_t [LANES-1:0] o_disp,
+
+    // Sync correction applied
+    output logic o_sync_valid,
+    output ch_t  o_sync_channel
 );
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -279,6 +285,8 @@ module dgn_sched_disp
   gen_t                  read_gen_r;
   logic                  read_slot_r;
   deltas_t               read_deltas_r;
+  logic                  read_sync_r;
+  logic                  read_step_r;
   logic                  read_fresh_r;
 
   logic                  form_valid_r;
@@ -290,7 +298,10 @@ module dgn_sched_disp
   gen_t                  form_gen_r;
   logic                  form_slot_r;
   deltas_t               form_deltas_r;
+  logic                  form_step_r;
   logic                  form_fresh_r;
+  logic                  sync_valid_r;
+  ch_t                   sync_channel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,6 +314,8 @@ module dgn_sched_disp
       read_gen_r     <= '0;
       read_slot_r    <= 1'b0;
       read_deltas_r  <= '0;
+      read_sync_r    <= 1'b0;
+      read_step_r    <= 1'b0;
       read_fresh_r   <= 1'b0;
       form_valid_r   <= 1'b0;
       form_index_r   <= '0;
@@ -313,7 +326,10 @@ module dgn_sched_disp
       form_gen_r     <= '0;
       form_slot_r    <= 1'b0;
       form_deltas_r  <= '0;
+      form_step_r    <= 1'b0;
       form_fresh_r   <= 1'b0;
+      sync_valid_r   <= 1'b0;
+      sync_channel_r <= '0;
     end else begin
       read_valid_r   <= fire_dispatch;
       read_index_r   <= check_index_r;
@@ -324,6 +340,8 @@ module dgn_sched_disp
       read_gen_r     <= i_gen[check_index_r];
       read_slot_r    <= i_slot_valid[check_index_r];
       read_deltas_r  <= i_slot_deltas[check_index_r];
+      read_sync_r    <= i_slot_sync[check_index_r];
+      read_step_r    <= i_slot_half_step[check_index_r];
       read_fresh_r   <= i_tick_fresh[check_index_r];
       form_valid_r   <= read_valid_r;
       form_index_r   <= read_index_r;
@@ -334,7 +352,10 @@ module dgn_sched_disp
       form_gen_r     <= read_gen_r;
       form_slot_r    <= read_slot_r;
       form_deltas_r  <= read_deltas_r;
+      form_step_r    <= read_step_r;
       form_fresh_r   <= read_fresh_r;
+      sync_valid_r   <= read_valid_r && read_sync_r;
+      sync_channel_r <= ch_t'(read_index_r);
     end
   end
 
@@ -378,6 +399,13 @@ module dgn_sched_disp
       formed.ctx.arch.integ_cnt[1] =
           integ_add(i_ctx.arch.integ_cnt[1], form_deltas_r.integ[1], i_cfg.data_integ);
     end
+
+    // Half-cycle step, 2^31 added to the 64-bit carrier phase
+    if (form_step_r) begin
+      formed.ctx.arch.carr_phase[31] = !i_ctx.arch.carr_phase[31];
+      formed.ctx.arch.carr_cycles    = i_ctx.arch.carr_cycles + 32'(i_ctx.arch.carr_phase[31]);
+    end
+
     if (form_fresh_r) begin
       formed.ctx.arch.next_tick_sidx = i_tick.sidx;
       formed.ctx.arch.next_tick_num  = i_tick.num;
@@ -425,6 +453,10 @@ module dgn_sched_disp
   assign o_disp_valid = disp_valid_r;
   assign o_disp       = disp_r;
 
+  // The report leaves with the formed dispatch, a clock before the lane
+  // register, so the lock unit has it before any event of that block.
+  assign o_sync_valid   = sync_valid_r;
+  assign o_sync_channel = sync_channel_r;
 
   assign o_dispatch   = fire_dispatch;
   assign o_overrun    = fire_overrun;
@@ -453,6 +485,11 @@ module dgn_sched_disp
       else $error("dgn_sched_disp: one channel offered to two lanes");
     end
   end
+
+  a_sync_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sync_valid_r |-> form_valid_r && form_slot_r && sync_channel_r == ch_t'(form_index_r))
+  else $error("dgn_sched_disp: sync report without an applied slot");
 
   a_dispatch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,6 +52,8 @@ module tb_sched #(
   logic                              upd_valid;
   logic                              upd_ready;
   loop_update_t                      upd;
+  logic                              sync_done_valid;
+  ch_t                               sync_done_channel;
   blk_t       [ STREAMS-1:0]         wblock;
   blk_t       [ STREAMS-1:0]         release_block;
   logic       [ STREAMS-1:0]         release_valid;
@@ -102,6 +104,8 @@ module tb_sched #(
       .i_upd_valid         (upd_valid),
       .o_upd_ready         (upd_ready),
       .i_upd               (upd),
+      .o_sync_done_valid   (sync_done_valid),
+      .o_sync_done_channel (sync_done_channel),
       .i_wblock            (wblock),
       .o_release           (release_block),
       .o_release_valid     (release_valid),
@@ -157,6 +161,9 @@ module tb_sched #(
   int          m_slot_sec1  [CHANNELS];
   int          m_slot_m0    [CHANNELS];
   int          m_slot_m1    [CHANNELS];
+  bit          m_slot_sync  [CHANNELS];
+  bit          m_slot_half  [CHANNELS];
+  longint      m_report_at  [CHANNELS];
   int          m_blocks     [CHANNELS];
   int          m_dispatches [CHANNELS];
   bit          m_stale_due  [CHANNELS];
@@ -174,6 +181,7 @@ module tb_sched #(
 
   exp_err_t exp_errs[$];
   int       overruns_seen;
+  int       reports_seen;
   int       refusals_seen;
   int       readbacks_seen;
 
@@ -219,6 +227,33 @@ module tb_sched #(
   int           lat_max;
   int           apply_pct;
   int           oldgen_pct;
+  int           flag_pct;
+
+  // Planned blocks of a channel: the results its dumps give and the carrier
+  // phase its write-back carries, taken in place of random values
+  typedef struct packed {
+    logic [2:0]  count;
+    logic [3:0]  apply;
+    logic [3:0]  old_gen;
+    logic [3:0]  sync;
+    logic [3:0]  half_step;
+    logic [31:0] cycles;
+    logic [31:0] phase;
+  } plan_t;
+
+  plan_t plan_q      [CHANNELS][$];
+  plan_t lane_plan   [LANES];
+  bit    lane_planned[LANES];
+
+  // Dispatches of a channel: the carrier phase before and as dispatched,
+  // and whether a sync report preceded it
+  typedef struct packed {
+    logic [63:0] stored;
+    logic [63:0] sent;
+    logic        report;
+  } disp_log_t;
+
+  disp_log_t disp_log[CHANNELS][$];
 
   // Stale write-back requested for a channel's next finished block
   bit     stale_mark[CHANNELS];
@@ -450,6 +485,10 @@ module tb_sched #(
         x.arch.integ_cnt[1] = INTEG_W'((int'(x.arch.integ_cnt[1]) + m_slot_m1[c]) %
                                        int'(m_cfg[c].data_integ));
       end
+      if (m_slot_half[c]) begin
+        {x.arch.carr_cycles, x.arch.carr_phase} =
+            {x.arch.carr_cycles, x.arch.carr_phase} + 64'h8000_0000;
+      end
     end
     x.arch.next_block = m_next_block[c];
     return x;
@@ -522,7 +561,11 @@ module tb_sched #(
         m_slot_sec1[c] = 0;
         m_slot_m0[c]   = 0;
         m_slot_m1[c]   = 0;
+        m_slot_sync[c] = 1'b0;
+        m_slot_half[c] = 1'b0;
       end
+      m_slot_sync[c]  = m_slot_sync[c] || u.sync;
+      m_slot_half[c]  = m_slot_half[c] || u.half_step;
       m_slot_valid[c] = 1'b1;
       m_slot_carr[c]  = u.carr_rate;
       m_slot_code[c]  = u.code_rate;
@@ -757,6 +800,20 @@ module tb_sched #(
       end
     end
 
+    // Sync reports, a clock ahead of the dispatch they belong to
+    if (sync_done_valid) begin
+      int c;
+      c = int'(sync_done_channel);
+      reports_seen++;
+      if (trace) $display("%0d sync report ch %0d", now, c);
+      `CHK(c < CHANNELS && m_active[c] && !m_in_flight[c] && m_slot_valid[c] && m_slot_sync[c],
+           $sformatf("sync report for channel %0d without a pending sync", c))
+      if (c < CHANNELS) begin
+        `CHK(m_report_at[c] < 0, $sformatf("second sync report for channel %0d", c))
+        m_report_at[c] = now;
+      end
+    end
+
     // New dispatches
     for (int l = 0; l < LANES; l++) begin
       if (disp_valid[l] && !lane_seen[l]) begin
@@ -791,6 +848,18 @@ module tb_sched #(
         if (m_priv_known[c]) begin
           `CHK(d.ctx.priv == expect_ctx.priv, "dispatch private context")
         end
+        if (m_slot_valid[c] && m_slot_sync[c]) begin
+          `CHK(m_report_at[c] == now - 1,
+               $sformatf("channel %0d block %0d applies a sync without a report a clock ahead",
+                         c, d.block))
+        end else begin
+          `CHK(m_report_at[c] < 0,
+               $sformatf("sync report for channel %0d block %0d without a sync", c, d.block))
+        end
+        disp_log[c].push_back('{stored: {m_ctx[c].arch.carr_cycles, m_ctx[c].arch.carr_phase},
+                                sent: {d.ctx.arch.carr_cycles, d.ctx.arch.carr_phase},
+                                report: m_report_at[c] >= 0});
+        m_report_at[c]  = -1;
         m_in_flight[c]  = 1'b1;
         m_slot_valid[c] = 1'b0;
         if (cmd_q.size() > 0 && int'(cmd_q[0].channel) == c) begin
@@ -903,6 +972,10 @@ module tb_sched #(
           w.stale       = m_stale_next(c);
           w.pilot_dumps = 8'(lane_dumps[l]);
           w.ctx         = lane_advance(lane_cur[l]);
+          if (lane_planned[l]) begin
+            w.ctx.arch.carr_cycles = lane_plan[l].cycles;
+            w.ctx.arch.carr_phase  = lane_plan[l].phase;
+          end
           lane_wbq[l].push_back(w);
           lane_wb_at[l].push_back(now + longint'(rand_range(drain_min, drain_max)));
           lane_proc[l] = 1'b0;
@@ -916,9 +989,22 @@ module tb_sched #(
         lane_left[l]    = dur;
         lane_dumps[l]   = rand_range(dumps_min, dumps_max);
         lane_started[l] = 1'b1;
+        lane_planned[l] = plan_q[int'(lane_cur[l].channel)].size() > 0;
+        if (lane_planned[l]) begin
+          lane_plan[l]  = plan_q[int'(lane_cur[l].channel)].pop_front();
+          lane_dumps[l] = int'(lane_plan[l].count);
+        end
         for (int i = 0; i < lane_dumps[l]; i++) begin
-          loop_q.push_back(make_result(lane_cur[l], now + longint'(rand_range(1, dur)) +
-                                       longint'(rand_range(lat_min, lat_max))));
+          pending_t p;
+          p = make_result(lane_cur[l], now + longint'(rand_range(1, dur)) +
+                          longint'(rand_range(lat_min, lat_max)));
+          if (lane_planned[l]) begin
+            p.upd.apply     = lane_plan[l].apply[i];
+            p.upd.gen       = lane_plan[l].old_gen[i] ? lane_cur[l].gen - 1'b1 : lane_cur[l].gen;
+            p.upd.sync      = lane_plan[l].sync[i];
+            p.upd.half_step = lane_plan[l].half_step[i];
+          end
+          loop_q.push_back(p);
         end
       end
       if (count_idle && lane_started[l] && !lane_proc[l]) begin
@@ -969,6 +1055,8 @@ module tb_sched #(
     p.upd.sec_delta[1]    = SEC_W'(pick_delta(int'(d.cfg.comp[1].sec_len)));
     p.upd.integ_delta[0]  = INTEG_W'(pick_delta(int'(d.cfg.integ)));
     p.upd.integ_delta[1]  = INTEG_W'(pick_delta(int'(d.cfg.data_integ)));
+    p.upd.sync            = int'($urandom_range(0, 99)) < flag_pct;
+    p.upd.half_step       = int'($urandom_range(0, 99)) < flag_pct;
     return p;
   endfunction
 
@@ -1855,6 +1943,171 @@ module tb_sched #(
     expect_tick(0, 13288, 0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Half-cycle step and sync report of the pending slot
+  // ---------------------------------------------------------------------------
+  function automatic plan_t plan(input int count, input logic [3:0] apply,
+                                 input logic [3:0] old_gen, input logic [3:0] sync,
+                                 input logic [3:0] half_step, input logic [63:0] phase);
+    plan_t p;
+    p.count     = 3'(count);
+    p.apply     = apply;
+    p.old_gen   = old_gen;
+    p.sync      = sync;
+    p.half_step = half_step;
+    p.cycles    = phase[63:32];
+    p.phase     = phase[31:0];
+    return p;
+  endfunction
+
+  // One more block on stream s, then wait until every active channel of the
+  // stream has written it back and taken all its loop results
+  task automatic next_block(input int s);
+    int waited;
+    bit busy;
+    w_now[s] = w_now[s] + 1'b1;
+    waited   = 0;
+    busy     = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20_000) $fatal(1, "stream %0d block %0d not done", s, w_now[s] - 1'b1);
+      busy = loop_q.size() > 0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (m_active[c] && int'(m_cfg[c].stream) == s) begin
+          busy = busy || m_in_flight[c] || dut.in_flight_r[c] || m_owed[c] != 0 ||
+                 m_next_block[c] != w_now[s];
+        end
+      end
+    end
+  endtask
+
+  // The carrier phase and sync report of the channel's last dispatch
+  task automatic expect_phase(input int c, input logic [63:0] phase, input string what);
+    `CHK(disp_log[c].size() > 0 && disp_log[c][$].sent == phase,
+         $sformatf("%s: carrier phase %h, expected %h (context %h)", what,
+                   disp_log[c][$].sent, phase, disp_log[c][$].stored))
+  endtask
+
+  task automatic expect_report(input int c, input bit report, input string what);
+    `CHK(disp_log[c].size() > 0 && disp_log[c][$].report == report,
+         $sformatf("%s: sync report %0d, expected %0d", what, disp_log[c][$].report, report))
+  endtask
+
+  task automatic run_block(input int c, input plan_t p);
+    plan_q[c].push_back(p);
+    next_block(int'(m_cfg[c].stream));
+  endtask
+
+  task automatic nco_write(input int c);
+    push(make_cmd(CMD_NCO_WRITE, c, cfg_words(0), 1'b0));
+    drain_commands(2000);
+    `CHK(!m_slot_valid[c], "NCO write empties the pending slot")
+  endtask
+
+  // Each block's results are applied at the next block's dispatch, so every
+  // check follows the block after the one whose results it tests.
+  task automatic test_phase_step();
+    int c;
+    c       = CHANNELS - 1;
+    lat_min = 10;
+    lat_max = 200;
+    set_ring(0, 38'd100, 0, 1'b0);
+    configure(c, 0);
+    start_at(c, 38'd100);
+
+    // phi[31] = 0
+    run_block(c, plan(1, 4'b0001, 4'b0000, 4'b0000, 4'b0001, 64'h0000_0005_1234_5678));
+    `CHK(disp_log[c].size() == 1 && disp_log[c][0].sent == disp_log[c][0].stored,
+         "first dispatch keeps the START phase")
+    run_block(c, plan(1, 4'b0001, 4'b0000, 4'b0000, 4'b0001, 64'hffff_ffff_f000_0001));
+    expect_phase(c, 64'h0000_0005_9234_5678, "step with phi[31] = 0");
+
+    // phi[31] = 1, with the carry out of 2^64 and into C
+    run_block(c, plan(2, 4'b0011, 4'b0000, 4'b0000, 4'b0011, 64'h0000_0010_8000_0001));
+    expect_phase(c, 64'h0000_0000_7000_0001, "step with phi[31] = 1 and C = 2^32 - 1");
+    run_block(c, plan(2, 4'b0011, 4'b0000, 4'b0000, 4'b0001, 64'h0000_0007_4000_0000));
+    expect_phase(c, 64'h0000_0011_0000_0001, "two results with half_step, phi[31] = 1");
+
+    // A result without the flag after one with it
+    run_block(c, plan(2, 4'b0011, 4'b0010, 4'b0000, 4'b0010, 64'h0000_0009_0000_0000));
+    expect_phase(c, 64'h0000_0007_c000_0000, "half_step then a result without");
+
+    // Another generation's half_step beside an applied result without it
+    run_block(c, plan(1, 4'b0001, 4'b0000, 4'b0000, 4'b0001, 64'h0000_0020_8000_0000));
+    expect_phase(c, 64'h0000_0009_0000_0000, "half_step of another generation");
+
+    // NCO_WRITE empties the slot
+    nco_write(c);
+    run_block(c, plan(1, 4'b0000, 4'b0000, 4'b0000, 4'b0001, 64'h0000_0030_0000_0001));
+    expect_phase(c, 64'h0000_0020_8000_0000, "half_step before NCO_WRITE");
+
+    // apply = 0
+    run_block(c, plan(0, 4'b0000, 4'b0000, 4'b0000, 4'b0000, 64'h0000_0040_0000_0000));
+    expect_phase(c, 64'h0000_0030_0000_0001, "half_step with apply = 0");
+    `CHK(disp_log[c].size() == 8, $sformatf("%0d dispatches, expected 8", disp_log[c].size()))
+    `CHK(reports_seen == 0, "no sync report without sync")
+    settle(20_000);
+  endtask
+
+  task automatic test_sync_report();
+    int a;
+    int b;
+    int reports;
+    a       = CHANNELS - 2;
+    b       = 2;
+    lat_min = 10;
+    lat_max = 200;
+    set_ring(0, 38'd100, 0, 1'b0);
+    configure(a, 0);
+    configure(b, 0);
+    start_at(a, 38'd100);
+    start_at(b, 38'd100);
+
+    // The other channel applies results without sync on every block
+    for (int k = 0; k < 8; k++) begin
+      plan_q[b].push_back(plan(2, 4'b0011, 4'b0000, 4'b0000, 4'(k % 2), 64'(k) << 40));
+    end
+
+    // One result with sync, then a slot without
+    run_block(a, plan(1, 4'b0001, 4'b0000, 4'b0001, 4'b0000, '0));
+    expect_report(a, 1'b0, "first dispatch");
+    run_block(a, plan(1, 4'b0001, 4'b0000, 4'b0000, 4'b0000, '0));
+    expect_report(a, 1'b1, "sync applied");
+    run_block(a, plan(1, 4'b0001, 4'b0000, 4'b0001, 4'b0000, '0));
+    expect_report(a, 1'b0, "slot without sync");
+
+    // NCO_WRITE empties the slot
+    nco_write(a);
+    run_block(a, plan(2, 4'b0011, 4'b0001, 4'b0001, 4'b0000, '0));
+    expect_report(a, 1'b0, "sync before NCO_WRITE");
+
+    // Another generation's sync beside an applied result without it
+    run_block(a, plan(2, 4'b0011, 4'b0000, 4'b0011, 4'b0000, '0));
+    expect_report(a, 1'b0, "sync of another generation");
+
+    // Two results with sync, one report
+    run_block(a, plan(1, 4'b0000, 4'b0000, 4'b0001, 4'b0000, '0));
+    expect_report(a, 1'b1, "two results with sync");
+
+    // apply = 0, then sync followed by a result without
+    run_block(a, plan(2, 4'b0011, 4'b0000, 4'b0001, 4'b0000, '0));
+    expect_report(a, 1'b0, "sync with apply = 0");
+    run_block(a, plan(0, 4'b0000, 4'b0000, 4'b0000, 4'b0000, '0));
+    expect_report(a, 1'b1, "sync then a result without");
+
+    reports = 0;
+    foreach (disp_log[a][i]) reports += int'(disp_log[a][i].report);
+    `CHK(reports == 3 && reports_seen == 3,
+         $sformatf("%0d reports for channel %0d and %0d in all, expected 3", reports, a,
+                   reports_seen))
+    foreach (disp_log[b][i]) begin
+      `CHK(!disp_log[b][i].report, $sformatf("sync report for channel %0d", b))
+    end
+    `CHK(disp_log[a].size() == 8 && disp_log[b].size() == 8, "eight dispatches of each channel")
+    settle(20_000);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1876,6 +2129,7 @@ module tb_sched #(
     lat_max      = 400;
     apply_pct    = 70;
     oldgen_pct   = 0;
+    flag_pct     = 20;
     chctl_pct    = 70;
     err_pct      = 80;
     head_new     = 1'b1;
@@ -1887,6 +2141,7 @@ module tb_sched #(
       lane_started[l] = 1'b0;
       lane_idle[l]    = 0;
       lane_block[l]   = 1'b0;
+      lane_planned[l] = 1'b0;
     end
     for (int c = 0; c < CHANNELS; c++) begin
       m_active[c]      = 1'b0;
@@ -1900,6 +2155,9 @@ module tb_sched #(
       m_owed[c]        = 0;
       m_next_block[c]  = '0;
       m_slot_valid[c]  = 1'b0;
+      m_slot_sync[c]   = 1'b0;
+      m_slot_half[c]   = 1'b0;
+      m_report_at[c]   = -1;
       m_blocks[c]      = 0;
       m_dispatches[c]  = 0;
       m_stale_due[c]   = 1'b0;
@@ -1951,6 +2209,8 @@ module tb_sched #(
       "tick_stream_start": test_tick_stream_start();
       "tick_enable": test_tick_enable();
       "tick_restart": test_tick_restart();
+      "phase_step":  test_phase_step();
+      "sync_report": test_sync_report();
       "full_load":   test_full_load(span);
       default:       $fatal(1, "unknown test %s", name);
     endcase
