@@ -391,6 +391,12 @@ unit before any event of the dispatched block, and it refers to a
 correction the unit has already carried, because the dispatch waits for the
 loop results of every dump of the block before.
 
+A report is taken in every clock, also while the unit handles an event of
+the same channel. An event whose state was read before the report, which
+belongs to an earlier block, is handled with the correction pending, and
+the report still drops it. A correction declared by a dump whose state is
+written in the clock of a report, or later, stays pending.
+
 At a qualifying dump, before anything else, a pending correction whose
 generation differs from the dump's was lost, because the dump's block was
 dispatched after the NCO_WRITE that dropped it. The dump carries it again,

@@ -21,6 +21,9 @@ module dgn_lock
     input  chctl_t i_chctl,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic i_sync_done_valid,
+    input ch_t  i_sync_done_channel,
+
     output logic        o_dump_valid,
     input  logic        i_dump_ready,
     output lock_event_t o_dump,
@@ -360,6 +363,9 @@ module dgn_lock
   logic                      sync_valid;
   logic          [SEC_W-1:0] delta;
   logic                      park;
+  logic                      pend_read;
+  logic                      pend_after;
+  logic                      pend_write;
   /* verilator lint_off UNUSEDSIGNAL */  // the indicator fields come from the other module
   lock_channel_t             sync_state;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -393,9 +399,12 @@ module dgn_lock
       .i_lol       (lol),
       .i_found     (found_r),
       .i_rotation  (rot_r),
+      .i_pend      (pend_read),
       .o_sync_valid(sync_valid),
       .o_delta     (delta),
       .o_park      (park),
+      .o_pend      (pend_after),
+      .o_pend_write(pend_write),
       .o_state     (sync_state)
   );
 
@@ -409,7 +418,6 @@ module dgn_lock
     st_final.sign_count = sync_state.sign_count;
     st_final.sign_first = sync_state.sign_first;
     st_final.sign_last  = sync_state.sign_last;
-    st_final.pend       = sync_state.pend;
     st_final.pend_gen   = sync_state.pend_gen;
     st_final.pend_delta = sync_state.pend_delta;
     st_final.fix        = sync_state.fix;
@@ -417,6 +425,39 @@ module dgn_lock
     st_final.sym        = sym_r;
     if (ev_r.kind == EV_TICK) begin
       st_final.cycle_slip = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending corrections
+  // ---------------------------------------------------------------------------
+  // The pending flag is kept in registers rather than in the state word, so
+  // that a report of the scheduler clears it in the clock it comes, whatever
+  // the unit is doing. An event of the channel that is between its read and
+  // its write then belongs to a block dispatched before the report and
+  // rightly sees the correction pending. Its write leaves the flag alone
+  // unless the event declares a correction or loses lock. A declaration wins
+  // over a report in the same clock, because a report only covers
+  // corrections carried by dumps whose state is already written. START
+  // clears the flag, and a late report of the old session finds it clear,
+  // since the new session declares nothing before dumps of its own blocks.
+  logic [CHANNELS-1:0] pend_r;
+
+  assign pend_read = pend_r[ADDR_W'(ev_r.channel)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      if (i_sync_done_valid) begin
+        pend_r[ADDR_W'(i_sync_done_channel)] <= 1'b0;
+      end
+      if (ctl_apply && ctl_start) begin
+        pend_r[ctl_channel] <= 1'b0;
+      end
+      if (writing && pend_write) begin
+        pend_r[ADDR_W'(ev_r.channel)] <= pend_after;
+      end
     end
   end
 
@@ -560,7 +601,7 @@ module dgn_lock
   assign tick_block = BLK_W'(ev_r.sidx >> $clog2(BLOCK_SAMPLES));
   assign fix_now    = match_now && (ev_r.kind == EV_TICK) &&
                       ((st_rdata.fix && st_rdata.fix_block == tick_block) ||
-                       (st_rdata.pend && st_rdata.pend_gen != ev_r.gen));
+                       (pend_read && st_rdata.pend_gen != ev_r.gen));
   assign fix_start = (state_r == S_READ) && !resume_r && fix_now;
 
   dgn_lock_fix u_fix (
@@ -900,6 +941,19 @@ module dgn_lock
   a_chctl_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_chctl_valid |-> 32'(i_chctl.channel) < CHANNELS);
+
+  a_sync_done_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_sync_done_valid |-> 32'(i_sync_done_channel) < CHANNELS);
+
+  a_pend_write_matched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   writing && pend_write |-> match_r && ev_r.kind == EV_DUMP);
+
+  a_pend_set_declared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   writing && pend_write && pend_after |-> sync_valid &&
+                   (sync_state.bit_sync || sync_state.sec_sync));
 
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -148,8 +148,7 @@ package dgn_lock_pkg;
     logic [WINDOW_CW-1:0]       sign_count;
     logic [SEC_W-1:0]           sign_first;
     logic [SEC_W-1:0]           sign_last;
-    // correction not yet seen applied
-    logic                       pend;
+    // pending correction, whose flag is held in a register per channel
     gen_t                       pend_gen;
     logic [SEC_W-1:0]           pend_delta;
     // block of the last dump that carried a correction

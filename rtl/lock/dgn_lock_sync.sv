@@ -23,10 +23,13 @@ module dgn_lock_sync
 
     input logic             i_found,
     input logic [SEC_W-1:0] i_rotation,
+    input logic             i_pend,
 
     output logic                      o_sync_valid,
     output logic          [SEC_W-1:0] o_delta,
     output logic                      o_park,
+    output logic                      o_pend,
+    output logic                      o_pend_write,
     output lock_channel_t             o_state
 );
 
@@ -34,6 +37,8 @@ module dgn_lock_sync
   // Channel fields in hand
   // ---------------------------------------------------------------------------
   lock_channel_t                        st_r;
+  logic                                 pend_r;
+  logic                                 pend_write_r;
   logic                                 sync_valid_r;
   logic          [SEC_W-1:0]            delta_r;
   logic                                 park_r;
@@ -87,6 +92,8 @@ module dgn_lock_sync
   // hold in reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pend_r       <= 1'b0;
+      pend_write_r <= 1'b0;
       sync_valid_r <= 1'b0;
       park_r       <= 1'b0;
       bin_hit_r    <= 1'b0;
@@ -94,23 +101,20 @@ module dgn_lock_sync
       case (i_step)
         S_READ: begin
           st_r         <= i_state;
+          pend_r       <= i_pend;
+          pend_write_r <= 1'b0;
           sync_valid_r <= 1'b0;
           delta_r      <= '0;
           park_r       <= 1'b0;
         end
 
-        // A correction stays pending until a dump of its own generation shows
-        // that the loop result carrying it reached the channel. A dump of
-        // another generation means it was dropped, so the dump carries it again.
+        // A dump of another generation than the pending correction's was
+        // dispatched after the NCO write that lost it, so it carries it again
         S_SCALE: begin
-          if (st_r.pend) begin
-            if (i_ev.gen == st_r.pend_gen) begin
-              st_r.pend <= 1'b0;
-            end else begin
-              st_r.pend_gen <= i_ev.gen;
-              sync_valid_r  <= 1'b1;
-              delta_r       <= st_r.pend_delta;
-            end
+          if (pend_r && i_ev.gen != st_r.pend_gen) begin
+            st_r.pend_gen <= i_ev.gen;
+            sync_valid_r  <= 1'b1;
+            delta_r       <= st_r.pend_delta;
           end
         end
 
@@ -147,7 +151,8 @@ module dgn_lock_sync
         S_FILT2: begin
           if (bin_hit_r && hit_count >= i_cfg.bs_count && (BIN_W + 1)'(hit_count) >= lead_need) begin
             st_r.bit_sync <= 1'b1;
-            st_r.pend <= 1'b1;
+            pend_r <= 1'b1;
+            pend_write_r <= 1'b1;
             st_r.pend_gen <= i_ev.gen;
             st_r.pend_delta <= (i_closing == '0) ? '0 : SEC_W'(i_cfg.sec_len - SECLEN_W'(i_closing));
             sync_valid_r <= 1'b1;
@@ -163,7 +168,8 @@ module dgn_lock_sync
             st_r.sec_sync   <= 1'b0;
             st_r.hist       <= '0;
             st_r.sign_count <= '0;
-            st_r.pend       <= 1'b0;
+            pend_r          <= 1'b0;
+            pend_write_r    <= 1'b1;
             sync_valid_r    <= 1'b0;
             park_r          <= 1'b0;
           end else if (sync_valid_r) begin
@@ -177,7 +183,8 @@ module dgn_lock_sync
           st_r.sign_count <= '0;
           if (i_found) begin
             st_r.sec_sync   <= 1'b1;
-            st_r.pend       <= 1'b1;
+            pend_r          <= 1'b1;
+            pend_write_r    <= 1'b1;
             st_r.pend_gen   <= i_ev.gen;
             st_r.pend_delta <= i_rotation;
             st_r.fix        <= 1'b1;
@@ -195,6 +202,8 @@ module dgn_lock_sync
   assign o_sync_valid = sync_valid_r;
   assign o_delta      = delta_r;
   assign o_park       = park_r;
+  assign o_pend       = pend_r;
+  assign o_pend_write = pend_write_r;
   assign o_state      = st_r;
 
 `ifndef SYNTHESIS
@@ -203,14 +212,19 @@ module dgn_lock_sync
   // ---------------------------------------------------------------------------
   a_one_declaration :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_step == S_FILT2 && st_r.pend |-> !bin_hit_r || st_r.bit_sync);
+                   i_step == S_FILT2 && pend_r |-> !bin_hit_r || st_r.bit_sync);
+
+  a_pend_written_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pend_write_r && pend_r |-> sync_valid_r);
 
   a_park_secondary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_step == S_LOL && park_r |-> i_cfg.sync_mode == SYNC_SEC);
 
   a_flags_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !sync_valid_r && !park_r && !bin_hit_r);
+  assert property (@(posedge i_clk) !i_rst_n |=> !sync_valid_r && !park_r && !bin_hit_r &&
+                   !pend_r && !pend_write_r);
 `endif
 
 endmodule

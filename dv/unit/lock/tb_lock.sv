@@ -30,6 +30,8 @@ module tb_lock #(
   logic                  chctl_valid;
   logic                  chctl_ready;
   chctl_t                chctl;
+  logic                  sync_done_valid;
+  ch_t                   sync_done_channel;
   logic                  dump_valid;
   logic                  dump_ready;
   lock_event_t           dump;
@@ -57,6 +59,8 @@ module tb_lock #(
       .i_chctl_valid(chctl_valid),
       .o_chctl_ready(chctl_ready),
       .i_chctl      (chctl),
+      .i_sync_done_valid  (sync_done_valid),
+      .i_sync_done_channel(sync_done_channel),
       .o_dump_valid (dump_valid),
       .i_dump_ready (dump_ready),
       .o_dump       (dump),
@@ -160,8 +164,10 @@ module tb_lock #(
       check(exp_tick[c].size() != 0, "tick output with none expected");
       if (exp_tick[c].size() != 0) begin
         automatic lock_event_t e = exp_tick[c].pop_front();
-        check(tick == e, $sformatf("tick ch %0d: lock got %h exp %h", tick.ev.channel,
-                                   tick.lock, e.lock));
+        check(tick == e, $sformatf("tick ch %0d at %0d: lock got %h exp %h, indices got %h %h exp %h %h",
+                                   tick.ev.channel, tick.ev.sidx, tick.lock, e.lock,
+                                   tick.ev.sec_idx, tick.ev.integ_cnt, e.ev.sec_idx,
+                                   e.ev.integ_cnt));
       end
       got_tick.push_back(tick);
     end
@@ -1014,7 +1020,7 @@ module tb_lock #(
   endtask
 
   // A correction whose loop result is lost to an NCO write is carried again by
-  // the first dump of the new generation, and confirmed by the dump after it
+  // the first dump of the new generation, and not by later dumps of it
   task automatic test_regen(input int mode);
     int      c = 4;
     signal   sg = new(c, 120 + mode);
@@ -1057,10 +1063,10 @@ module tb_lock #(
       if (last_out.lock.sync_valid) carried++;
     end
     send_event(sg.next_dump(EV_DUMP));
-    check(!last_out.lock.sync_valid, "a dump of the same generation confirms the correction");
+    check(!last_out.lock.sync_valid, "a dump of the pending generation carries nothing");
     for (int k = 0; k < 40; k++) begin
       send_event(sg.next_dump(EV_DUMP));
-      check(!last_out.lock.sync_valid, "no correction after it was confirmed");
+      check(!last_out.lock.sync_valid, "no further dump of the generation carries it");
     end
     check(mode == 1 ? last_out.lock.bit_sync : last_out.lock.sec_sync, "sync still declared");
     $display("regen mode %0d: declared at dump %0d with delta %0d, carried again by %0d dumps",
@@ -1190,6 +1196,305 @@ module tb_lock #(
     end
     $display("tick_index mode %0d regen %0d: delta %0d, %0d latches corrected, %0d as latched",
              mode, regen, delta, tick_fixed, tick_plain);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reports of applied corrections
+  // ---------------------------------------------------------------------------
+  task automatic send_sync_done(input int channel);
+    @(posedge clk);
+    sync_done_valid   <= 1'b1;
+    sync_done_channel <= ch_t'(channel);
+    @(posedge clk);
+    sync_done_valid   <= 1'b0;
+    sync_done_channel <= ch_t'($urandom);
+    model.sync_done(channel);
+  endtask
+
+  // Settings of the tick index tests: mode 1 bit sync in single mode, mode 2
+  // secondary sync in pair mode
+  function automatic shadow_t sync_settings(input signal sg, input int mode, input int base);
+    shadow_t sh;
+    if (mode == 1) begin
+      sg.bit_periods = 20;
+      sg.bit_offset  = 7;
+      sg.true_offset = 7;
+      sh = settings(0, 0, 20, 13107, 3, 4, 2, 7680, 4, 0, 1, 8, 4, 0);
+    end else begin
+      sg.sec_len = 25;
+      sg.code = new[25];
+      foreach (sg.code[i]) sg.code[i] = 1'($urandom_range(1));
+      sg.true_offset = 11;
+      sh = settings(1, base, 25, 13107, 3, 4, 2, 7680, 4, 0, 2, 0, 0, 0);
+    end
+    sh[1][20:16]  = 5'(TICK_M);
+    sh[1][28:24]  = 5'(TICK_D);
+    sh[11][26:16] = 11'(TICK_S1);
+    return sh;
+  endfunction
+
+  task automatic start_sync(input signal sg, input int mode, input int base);
+    shadow_t sh = sync_settings(sg, mode, base);
+    if (mode == 2) load_code(base, sg.code);
+    sg.sigma = 300.0;
+    send_chctl(CMD_CONFIGURE, sg.channel, 0, sh);
+    send_chctl(CMD_START, sg.channel, sg.session, sh);
+  endtask
+
+  // Dumps until the channel declares sync, then every output drained
+  task automatic declare_sync(input signal sg, output int delta);
+    delta = -1;
+    for (int k = 0; k < 600 && delta < 0; k++) begin
+      send_event(sg.next_dump(EV_DUMP));
+      if (last_out.lock.sync_valid) delta = int'(last_out.lock.sync_delta);
+    end
+    check(delta >= 0, $sformatf("channel %0d declared sync", sg.channel));
+    drain();
+  endtask
+
+  // Variant 0: the scheduler reports the correction applied, and an NCO
+  // write follows. Variant 1: the NCO write loses it. Variant 2: as 1, with a
+  // second dump of the declaring generation in the declaring dump's block.
+  // Latches and dumps of the new generation must be corrected exactly when
+  // the correction was lost.
+  task automatic test_report(input int mode, input int variant);
+    int     c = 5;
+    bit     pair = (mode == 2);
+    bit     lost = (variant != 0);
+    signal  sg = new(c, 200 + 3 * mode + variant);
+    int     delta;
+    longint declared_at;
+    longint next_block;
+    tick_fixed = 0;
+    tick_plain = 0;
+    gap_max = 2;
+    ready_percent = 80;
+    sg.gen = 21;
+    start_sync(sg, mode, 6200);
+    declare_sync(sg, delta);
+    if (delta < 0) return;
+    declared_at = sg.sidx;
+
+    if (variant == 2) begin
+      check(((declared_at - 1) >> 10) == ((declared_at + 1) >> 10),
+            "room for a second dump in the declaring dump's block");
+      sg.sidx = declared_at + 1 - SAMPLES_PER_MS;
+      send_event(sg.next_dump(EV_DUMP));
+      check(!last_out.lock.sync_valid, "a second dump of the declaring generation carries nothing");
+      send_tick_checked(sg, sg.sidx, delta, 1, pair);
+    end
+    if (variant == 0) begin
+      send_sync_done(c);
+    end
+
+    sg.gen++;
+    send_chctl(CMD_NCO_WRITE, c, sg.session, '0);
+    next_block = ((sg.sidx >> 10) + 1) << 10;
+    send_tick_checked(sg, next_block, delta, lost, pair);
+    send_tick_checked(sg, next_block + 700, delta, lost, pair);
+    send_event(sg.next_dump(EV_DUMP));
+    check(last_out.lock.sync_valid == lost,
+          $sformatf("the first dump of the new generation %s the correction",
+                    lost ? "carries" : "does not carry"));
+    if (lost) begin
+      check(int'(last_out.lock.sync_delta) == delta, "carried again with the same delta");
+    end
+    send_tick_checked(sg, sg.sidx, delta, lost, pair);
+    if (lost) begin
+      send_sync_done(c);
+    end
+
+    // applied once: nothing further is corrected or carried
+    next_block = ((sg.sidx >> 10) + 1) << 10;
+    send_tick_checked(sg, next_block, delta, 0, pair);
+    for (int k = 0; k < 4; k++) begin
+      send_event(sg.next_dump(EV_DUMP));
+      check(!last_out.lock.sync_valid, "no dump carries an applied correction");
+      send_tick_checked(sg, sg.sidx, delta, 0, pair);
+    end
+    sg.gen++;
+    send_chctl(CMD_NCO_WRITE, c, sg.session, '0);
+    send_tick_checked(sg, ((sg.sidx >> 10) + 1) << 10, delta, 0, pair);
+    send_event(sg.next_dump(EV_DUMP));
+    check(!last_out.lock.sync_valid, "an NCO write after the report brings nothing back");
+    drain();
+    $display("report mode %0d variant %0d: delta %0d, %0d latches corrected, %0d as latched",
+             mode, variant, delta, tick_fixed, tick_plain);
+  endtask
+
+  // Two channels declare, the report names only one of them
+  task automatic test_report_other(input int mode);
+    signal sg[2];
+    int    delta[2];
+    bit    pair = (mode == 2);
+    gap_max = 2;
+    ready_percent = 80;
+    for (int n = 0; n < 2; n++) begin
+      sg[n] = new(5 + n, 220 + 2 * mode + n);
+      sg[n].gen = 40 + n;
+      start_sync(sg[n], mode, 6300 + 10 * n);
+    end
+    for (int n = 0; n < 2; n++) declare_sync(sg[n], delta[n]);
+    if (delta[0] < 0 || delta[1] < 0) return;
+    send_sync_done(sg[1].channel);
+    for (int n = 0; n < 2; n++) begin
+      sg[n].gen++;
+      send_chctl(CMD_NCO_WRITE, sg[n].channel, sg[n].session, '0);
+    end
+    for (int n = 0; n < 2; n++) begin
+      send_tick_checked(sg[n], ((sg[n].sidx >> 10) + 1) << 10, delta[n], n == 0, pair);
+      send_event(sg[n].next_dump(EV_DUMP));
+      check(last_out.lock.sync_valid == (n == 0),
+            $sformatf("channel %0d: the new generation %s the correction", sg[n].channel,
+                      n == 0 ? "carries" : "does not carry"));
+    end
+    drain();
+    $display("report_other mode %0d: deltas %0d and %0d", mode, delta[0], delta[1]);
+  endtask
+
+  // Reports driven at many offsets around one event of the reported channel,
+  // on a fresh session each time. Race kind 0 to 3 is an event whose outputs
+  // do not depend on the pending state: a latch in the declaring dump's
+  // block, a latch and a dump of the declaring generation in a later block,
+  // and a data dump. The report must never be lost to the event's write. Race
+  // kind 4 is the declaring dump itself: a report up to the clock of its
+  // write leaves the new correction pending, a later one drops it.
+  int     watch_channel;
+  bit     watch_on;
+  longint report_at;
+  longint declare_write_at;
+  int     seen_same;
+  int     seen_between;
+  int     seen_apart;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_on && u_dut.writing && u_dut.pend_write && u_dut.pend_after &&
+        int'(u_dut.ev_r.channel) == watch_channel) begin
+      declare_write_at <= cycle;
+    end
+    if (rst_n && watch_on && sync_done_valid && int'(sync_done_channel) == watch_channel) begin
+      report_at <= cycle;
+      if (u_dut.writing && int'(u_dut.ev_r.channel) == watch_channel) begin
+        seen_same <= seen_same + 1;
+      end else if (int'(u_dut.state_r) != 0 && int'(u_dut.ev_r.channel) == watch_channel) begin
+        seen_between <= seen_between + 1;
+      end else begin
+        seen_apart <= seen_apart + 1;
+      end
+    end
+  end
+
+  task automatic pulse_report(input int channel, input int wait_clocks);
+    repeat (wait_clocks) @(posedge clk);
+    sync_done_valid   <= 1'b1;
+    sync_done_channel <= ch_t'(channel);
+    @(posedge clk);
+    sync_done_valid   <= 1'b0;
+    sync_done_channel <= ch_t'($urandom);
+  endtask
+
+  task automatic test_report_race();
+    int c = 6;
+    int trials = 0;
+    int carried_back = 0;
+    int declare_clocks = 0;
+    int declare_kept = 0;
+    int declare_dropped = 0;
+    gap_max = 0;
+    ready_percent = 100;
+    watch_channel = c;
+    watch_on = 1;
+    seen_same = 0;
+    seen_between = 0;
+    seen_apart = 0;
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int offset = -3; offset <= 22; offset++) begin
+        signal  sg = new(c, (230 + 26 * kind + offset) % 256);
+        int     delta = -1;
+        longint declared_at;
+        event_t e;
+        bit     pending;
+        sg.gen = 60;
+        declare_write_at = -1;
+        start_sync(sg, 2, 6400);
+        if (kind == 4) begin
+          // The declaring dump races the report. The first trial measures
+          // the clocks from the offer to the write, which the others sweep.
+          for (int k = 0; k < 600 && delta < 0; k++) begin
+            e = sg.next_dump(EV_DUMP);
+            if (k >= 31) begin
+              report_at = -1;
+              offered_at[c] = cycle;
+              fork
+                pulse_report(c, (offset == -3) ? 0 : declare_clocks + offset - 12);
+                send_event(e);
+              join
+            end else begin
+              send_event(e);
+            end
+            if (last_out.lock.sync_valid) delta = int'(last_out.lock.sync_delta);
+            drain();
+          end
+          check(delta >= 0, "sync declared");
+          repeat (2) @(posedge clk);
+          if (offset == -3) declare_clocks = int'(declare_write_at - offered_at[c]);
+          pending = (report_at <= declare_write_at);
+          if (pending) declare_kept++;
+          else declare_dropped++;
+          if (!pending) model.sync_done(c);
+        end else begin
+          declare_sync(sg, delta);
+          declared_at = sg.sidx;
+          case (kind)
+            0: begin
+              e = make_event(EV_TICK, c, sg.session, declared_at, 0, 0, 0);
+              check((declared_at - 1) >> 10 == declared_at >> 10, "latch in the declaring block");
+            end
+            1: e = make_event(EV_TICK, c, sg.session, declared_at + 2048, 0, 0, 0);
+            2: e = sg.next_dump(EV_DUMP);
+            default: e = make_event(EV_DATA_DUMP, c, sg.session, declared_at + 2048, 1, 0, 0);
+          endcase
+          e.gen = gen_t'(sg.gen);
+          fork
+            begin
+              pulse_report(c, (offset > 0) ? offset : 0);
+              model.sync_done(c);
+            end
+            begin
+              repeat ((offset < 0) ? -offset : 0) @(posedge clk);
+              send_event(e);
+            end
+          join
+          drain();
+          pending = 0;
+        end
+        if (delta < 0) break;
+
+        // an NCO write shows whether the correction is still pending
+        check(model.pending(c) == pending, "the model agrees on the pending state");
+        sg.gen++;
+        send_chctl(CMD_NCO_WRITE, c, sg.session, '0);
+        e = make_event(EV_TICK, c, sg.session, ((sg.sidx >> 10) + 1) << 10, 0, 0, 0);
+        e.gen = gen_t'(sg.gen);
+        send_event(e);
+        send_event(sg.next_dump(EV_DUMP));
+        check(last_out.lock.sync_valid == pending,
+              $sformatf("race kind %0d offset %0d: the next generation %s the correction", kind,
+                        offset, pending ? "carries" : "does not carry"));
+        if (last_out.lock.sync_valid) carried_back++;
+        drain();
+        trials++;
+      end
+    end
+    watch_on = 0;
+    check(seen_same > 0 && seen_between > 0 && seen_apart > 0,
+          "reports met the write, the span between read and write, and neither");
+    check(declare_kept > 0 && declare_dropped > 0,
+          "reports came both up to and after the write of a declaration");
+    $display("report_race: %0d trials, reports in the clock of the write %0d, between read and write %0d, apart %0d, %0d corrections carried after a report",
+             trials, seen_same, seen_between, seen_apart, carried_back);
+    $display("report_race: declaration written %0d clocks after its offer, kept %0d times, dropped by a later report %0d times",
+             declare_clocks, declare_kept, declare_dropped);
   endtask
 
   // Channel 0 has a dump held for a search that cannot end and a deferred
@@ -1450,6 +1755,8 @@ module tb_lock #(
     rst_n       = 1'b0;
     ev_valid    = 1'b0;
     chctl_valid = 1'b0;
+    sync_done_valid = 1'b0;
+    sync_done_channel = '0;
     ev          = random_event();
     chctl       = random_chctl();
     return_pipe = '0;
@@ -1504,6 +1811,23 @@ module tb_lock #(
         test_tick_index(2, 1);
       end
       "blocked_start": test_blocked_start();
+      "report_applied": begin
+        test_report(1, 0);
+        test_report(2, 0);
+      end
+      "report_lost": begin
+        test_report(1, 1);
+        test_report(2, 1);
+      end
+      "report_block": begin
+        test_report(1, 2);
+        test_report(2, 2);
+      end
+      "report_other": begin
+        test_report_other(1);
+        test_report_other(2);
+      end
+      "report_race": test_report_race();
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
     check(held_most <= HELD_MAX, $sformatf("%0d dumps held at most, the queue holds eight",

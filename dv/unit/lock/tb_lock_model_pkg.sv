@@ -225,6 +225,15 @@ package tb_lock_model_pkg;
       return sum & ((1 << out_bits) - 1);
     endfunction
 
+    // The scheduler applied the channel's pending correction at a dispatch
+    function void sync_done(input int channel);
+      if (ch.exists(channel)) ch[channel].pend = 0;
+    endfunction
+
+    function bit pending(input int channel);
+      return ch.exists(channel) && ch[channel].pend;
+    endfunction
+
     function bit chip(input lock_settings s, input int index);
       int address = s.sec_base * 64 + index;
       if (!code.exists(address)) $fatal(1, "model: code chip %0d not loaded", address);
@@ -309,15 +318,11 @@ package tb_lock_model_pkg;
           crs = st.prev_i * qs_ - st.prev_q * is_;
         end
 
-        // a pending correction is confirmed or carried again
-        if (st.pend) begin
-          if (int'(ev.gen) == st.pend_gen) begin
-            st.pend = 0;
-          end else begin
-            st.pend_gen = int'(ev.gen);
-            sync_valid  = 1;
-            delta       = st.pend_delta;
-          end
+        // a pending correction lost to an NCO write is carried again
+        if (st.pend && int'(ev.gen) != st.pend_gen) begin
+          st.pend_gen = int'(ev.gen);
+          sync_valid  = 1;
+          delta       = st.pend_delta;
         end
 
         // filters and cycle slip

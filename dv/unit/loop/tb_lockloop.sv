@@ -113,6 +113,8 @@ module tb_lockloop
       .i_chctl_valid(chctl_valid),
       .o_chctl_ready(lock_chctl_ready),
       .i_chctl      (chctl),
+      .i_sync_done_valid  (1'b0),
+      .i_sync_done_channel('0),
       .o_dump_valid (dump_valid),
       .i_dump_ready (dump_ready),
       .o_dump       (dump),
