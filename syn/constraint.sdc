@@ -102,6 +102,7 @@ set arrival_table {
   }
   dgn_sched {
     i_cmd 30  o_chctl 45  o_chctl_valid 40  i_chctl_ready 75
+    i_next_tick_num 20  i_stream_running 20
     i_wb 40  o_wb_ready 55
     o_err_valid 35  i_err_ready 55
     o_release 45  o_release_valid 45
@@ -110,7 +111,7 @@ set arrival_table {
   dgn_timebase {
     i_tick_push 70  i_tick_push_channel 70
     o_rec_valid 35  i_rec_ready 55  o_tick_ready 75
-    i_wblock 40
+    i_wblock 40  o_next_tick_num 20
   }
   dgn_host {
     o_cmd 30  o_source 35
@@ -132,6 +133,7 @@ set arrival_table {
     i_rf_valid 40  i_rf_i 40  i_rf_q 40
     i_pb_valid 40  i_pb_i 40  i_pb_q 40
     i_source 35  o_pb_ready 55  o_rf_write 55
+    o_stream_running 20
   }
   dgn_ring {
     o_rd_valid 55  o_rd_req_ready 55  i_rd_ready 75
