@@ -230,9 +230,9 @@ entered with its fix and the tests that fail on the design before it.
        with the dump while the lock unit treats sync as declared, so the
        secondary code stays misaligned.
      - serious
-     - The correction stays pending until a dump of its own generation
-       confirms it, and a dump of another generation carries it again.
-     - lock_regen
+     - The correction stays pending until the scheduler reports the dispatch
+       that applies it, and a dump of another generation carries it again.
+     - lock_regen, lock_report_lost, top_sync_once_lost
    * - T4
      - A secondary-code search holds the event queue for about 1,070 clocks
        and delays the events of every other channel.
@@ -240,3 +240,25 @@ entered with its fix and the tests that fail on the design before it.
      - The dump that fills a sign window is held while the search runs in
        the background, and other channels' events pass it.
      - lock_search_load
+   * - T5
+     - A correction declared late in a block, whose next block holds no dump,
+       is applied at that block's dispatch, which the lock unit never sees.
+       An NCO_WRITE after it gives the next dump a new generation, so the
+       dump carries the correction again and it is applied twice. A later
+       dump of the declaring block also confirmed the correction before it
+       was applied, so an NCO_WRITE then lost it.
+     - serious
+     - The scheduler reports every dispatch that applies a slot holding a
+       sync correction, and only that report drops the pending correction.
+     - lock_report_applied, lock_report_block, lock_report_race,
+       sched_sync_report, top_sync_once_gap
+   * - T6
+     - The half-cycle step was a rate held for the blocks predicted from
+       t + M * NC. A next dump a sample away on the other side of a block
+       boundary held it a block more or less and left the carrier 180 / j
+       degrees off.
+     - serious
+     - The step is a flag of the loop result, and the scheduler adds half a
+       cycle to the carrier phase at the dispatch that applies it.
+     - loop_half_span, sched_phase_step, top_half_cross_late,
+       top_half_cross_early and their 2-bit runs, top_half_step

@@ -50,12 +50,12 @@ The features below are built and exercised by the tests in `make test`.
 | Sample ring | 163 blocks of 1,024 samples per stream (160 usable), six-slot bank schedule, lane prefetch, acquisition read slot, overrun check at dispatch and at every read |
 | Code generator | Gold codes from two LFSRs of up to 14 stages, memory codes, secondary codes up to 1,024 chips, sine and cosine BOC, noise tap sequence, data/pilot pairs |
 | Correlator lanes | Four lanes at four samples per clock, 32-bit carrier and code NCOs, 3-bit phase table, six complex taps with two spacings, dumps on any sample, pair-mode data dumps, tick latches, two context sets |
-| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), START range and code memory checks, loop-result interlock, release point shared with acquisition, utilization counters |
+| Scheduler | Block-serial dispatch, context and configuration store, command queue (configure, start, stop, NCO write, readback), START range and code memory checks, loop-result interlock with the half-cycle carrier step applied at dispatch, release point shared with acquisition, utilization counters |
 | Acquisition input | Job registers and code table of 32 codes, checks with refusal reasons, ring reader with overrun and stop detection, center-frequency mixer, NCO-controlled integrate-and-dump resampler, 8-bit requantizer, 65,536-point snapshot, search and verification blocks in place or captured afresh, streamed capture of blocks larger than the snapshot in groups of up to 3 FFT_MAX / N bins that share each block, with the group reduced when a block is too short for the engine, half-bin premix, half-block split, LFSR and memory-code replicas with BOC |
 | FFT engine | Forward and inverse 4-parallel radix-2^2 pipelines from 1,024 to 8,192 points, full and half scaling per pass, block floating point with one exponent per pass, signal spectra in banks read at any rotation, four-entry code-spectrum cache with least-recently-used replacement, half-block sum and difference passes, search and dwell sequencer |
 | Detector | Cell powers at four per clock, noncoherent accumulation of up to 255 blocks with exponent alignment in one-port banks, half-block maximum, peak, second peak outside a circular exclusion, noise floor, threshold and ratio compare without division, 32-entry candidate queue, three-bin verification dwells with interpolated Doppler, search and verification records |
-| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background with the events of the searching channel deferred so that other channels pass, index corrections carried again after an NCO write and applied to tick latches taken before they reached the context, START and CONFIGURE of a channel with held dumps kept in a store of eight without holding the command queue, symbol records |
-| Loop processor | Costas and atan2 PLL, FLL cross-product, early-minus-late power DLL normalized by a noise-corrected prompt power, bump-jump, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages, return to FLL-assisted pull-in on loss of lock |
+| Lock unit | Phase-lock indicator, frequency lock, cycle slips, loss-of-lock detection, M2M4 C/N0, bit sync, secondary-code sync in the background with the events of the searching channel deferred so that other channels pass, index corrections kept pending until the scheduler reports the dispatch that applies them, carried again after an NCO write lost them and applied to tick latches taken before they reached the context, START and CONFIGURE of a channel with held dumps kept in a store of eight without holding the command queue, symbol records |
+| Loop processor | Costas and atan2 PLL, FLL cross-product, early-minus-late power DLL normalized by a noise-corrected prompt power, bump-jump, half-cycle check on leaving the two-quadrant PLL, FLL-assisted PLL of order 2 or 3, DLL of order 1 or 2, coefficients computed in hardware, pull-in stages, return to FLL-assisted pull-in on loss of lock |
 | Time base | Receiver ticks with the period and phase taken at enable and each channel's next tick derived after START, tick enable and stream start, measurement records, epoch markers with missing and excluded masks, markers that wait for the latch of a channel stopped while its latch is still in the event queue, 1PPS on the sample clock aligned through the recorded index offset |
 | Host interface | AXI4-Lite registers with an acquisition register window, eight-entry command queue, AXI4 record writer with three rings, producer-index write-back, a drained flag per disabled ring (R_STATUS.IDLE), interrupts |
 
@@ -554,19 +554,6 @@ also named in `dv/known_issues.txt`.
   set are held for four tick periods. A channel that far behind its stream
   is stopped by the overrun rule first, so no top-level test reaches it, and
   the forcing is checked by the unit test `timebase_fifth` alone.
-- The lock unit carries a secondary or bit sync correction to the context a
-  second time when the declaring block is followed by a block with no dump
-  (a code period above 1,024 samples) and an NCO_WRITE lands after that
-  block's dispatch, because the next dump's generation then differs. Tick
-  latches of the new generation are corrected a second time with it. This
-  was found by reading the RTL and no test runs it.
-- The half-cycle step predicts the blocks in force from the stepping dump's
-  sample index and M times NC. When the next dump comes a sample early or
-  late (NC not a whole number of samples, code Doppler or an integration
-  count correction) and a block boundary lies between, the step runs one
-  block more or less and leaves the carrier 180/j degrees off for a step of
-  j blocks. The specification's Half-cycle step section states this. Its
-  rate was estimated at 0.05% to 0.1% of steps with M = 1 and not measured.
 - A record burst granted in the clock before an error response is seen can
   still raise AWVALID at the edge that takes that response. The Record
   writer section of the specification allows it, because the response
