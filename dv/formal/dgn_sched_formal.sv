@@ -98,7 +98,9 @@ module dgn_sched_formal
       .i_util_clear        (i_util_clear),
       .i_lane_busy         (i_lane_busy),
       .o_irq_overrun       (),
-      .o_irq_readback      ()
+      .o_irq_readback      (),
+      .o_sync_done_valid   (),
+      .o_sync_done_channel ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
