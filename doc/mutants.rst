@@ -33,7 +33,7 @@ first draw (m001 to m048), at least two rows of every unit with at least
 half of each unit's rows in control logic (codegen's first draw rows are
 both data logic, so m110 and m111 join them), two top-level rows on the
 AXI4-Lite ports of ``dgn_top`` (m306 and m307, whose builds of the top level
-took 150 s and 85 s), and the rows added after them: 120 of the 156 rows,
+took 150 s and 85 s), and the rows added after them: 122 of the 160 rows,
 1,358 s in the same run. The rows left out, each with its reason at the end
 of the list, are the eleven other top-level rows, each of which builds the
 top level again,
@@ -773,7 +773,7 @@ again in the run of ``make mutants-ci`` given under run times.
      - killed
    * - m121
      - lock
-     - dgn_lock_sync.sv, correction confirmed by generation
+     - dgn_lock_sync.sv, generation test of a carried correction
      - swap-eq-ne
      - by hand
      - control
@@ -794,14 +794,6 @@ again in the run of ``make mutants-ci`` given under run times.
      - by hand
      - data
      - lock_bitsync
-     - killed
-   * - m124
-     - loop
-     - dgn_loop_core.sv, half-cycle flag load
-     - stuck-reset-value
-     - drawn
-     - control
-     - loop_half
      - killed
    * - m125
      - loop
@@ -2131,3 +2123,57 @@ unmutated tests of the same checkout.
      - lock_defer
      - killed
      - a_deferred_unheld
+
+Half-cycle step and sync report rows
+====================================
+
+Row m124 left the table when the half-cycle step became a flag of the loop
+result, because its line is gone, and m460 was placed on the reset value of
+the discriminator's step flag. Row m121 was placed again on the generation
+test that carries a pending correction again, because the confirmation of a
+correction by a dump of its own generation is gone. Rows m461 and m463 were
+placed on the scheduler's half-cycle carry into the cycle count and on the
+lock unit's drop of a pending correction at the scheduler's report. Row m462
+was placed on the report's valid and left the table, because its fault
+leaves the slot's sync flag unread and the lint of the build refuses it.
+The sync report itself is covered by the scheduler's assertions and its unit
+tests, not by a row.
+
+The table below gives the result of the rows from two runs without ccache,
+``scripts/mutants.py run --only m460 m461 m462 m463 --jobs 2`` on c448b25
+and ``scripts/mutants.py run --only m121`` on the same RTL.
+
+.. list-table:: Half-cycle step and sync report rows
+   :header-rows: 1
+   :widths: 7 7 30 14 16 10
+
+   * - Row
+     - Unit
+     - Line
+     - Operator
+     - Test
+     - Result
+   * - m121
+     - lock
+     - dgn_lock_sync.sv, generation test of a carried correction
+     - swap-eq-ne
+     - lock_regen
+     - killed
+   * - m460
+     - loop
+     - dgn_loop_disc.sv, reset value of the step flag
+     - stuck-reset-value
+     - loop_random
+     - killed
+   * - m461
+     - sched
+     - dgn_sched_disp.sv, carry of the half-cycle step into the cycle count
+     - swap-plus-minus
+     - sched_phase_step
+     - killed
+   * - m463
+     - lock
+     - dgn_lock.sv, pending flag at the scheduler's report
+     - stuck-reset-value
+     - lock_report_applied
+     - killed
