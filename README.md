@@ -156,8 +156,8 @@ to run.
 ### Mutants in CI
 
 `make mutants` runs every row of the mutant table (`dv/mutants/table.tsv`).
-`make mutants-ci` runs the fixed list of `dv/mutants/ci_rows.txt`, 120 of the
-158 rows, because the 143 rows of the unit tests took 1,970 s of processor
+`make mutants-ci` runs the fixed list of `dv/mutants/ci_rows.txt`, 122 of the
+160 rows, because the 143 rows of the unit tests took 1,970 s of processor
 time in one run with the coverage builds, about 16 minutes on two cores,
 where `make mutants-ci` has about 12. The list holds every row of the first
 draw (m001 to m048), at least two rows of every unit with at least half of
@@ -289,7 +289,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 72.5 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). Since then the lock unit (134.1 ps at WC on 73b4320), the scheduler (255.8 ps on 9ef5d07) and the loop processor (559.0 ps on 1932df7) were synthesized with the earlier 40 % budgets only. Placed and routed with the unit port budgets and a 20 ps hold margin, the time base of 6e6b768 has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the time base of 6e6b768 has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.5% of lines and 95.8% of branches, whole RTL 99.5% of lines and 98.6% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` on 50ea57e | `make test` then `make coverage`, per-unit table in the coverage document |
 
@@ -450,12 +450,14 @@ also named in `dv/known_issues.txt`.
   and the code memory bound, with its memory flags per channel and a
   multiplier in a second stage of the check, and the START tick flag to
   151,692 cells with 324.0 ps (`make synth-unit UNIT=sched` on e808a13).
-  The next-tick derivation brought it to 182,923 cells with 255.8 ps of
-  slack at WC and 439.0 ps at BC (`make synth-unit UNIT=sched` on
-  9ef5d07). Of the 31,231 cells added, 21,421 are the tick store of 4,096
-  bits, which the RAM wrapper keeps as flops at that size.
+  The next-tick derivation brought it to 182,923 cells (on 9ef5d07). Of
+  the 31,231 cells added, 21,421 are the tick store of 4,096 bits, which the
+  RAM wrapper keeps as flops at that size. With the half-cycle step and the
+  sync report it is 184,122 cells with 252.9 ps of slack at WC and 364.3 ps
+  at BC under the unit port budgets (`make synth-unit UNIT=sched` on
+  9251371).
 - Mutation testing (`make mutants`, deliberate faults planted in copies of the
-  RTL): the table holds 158 rows, and CI runs the 120 of
+  RTL): the table holds 160 rows, and CI runs the 122 of
   `dv/mutants/ci_rows.txt` (`make mutants-ci`, see Running). In one run of
   all 143 rows of the unit tests with the coverage builds of `make test`,
   132 were killed, m015 and m023 survived as waived with their reasons in the
@@ -469,7 +471,10 @@ also named in `dv/known_issues.txt`.
   `dv/mutants/results.tsv` keeps every row's last result and commit. Mutation
   Testing gives every row's result in the section of its rows. Rows m452
   and m453 of the code memory bound were added after that run and were
-  killed in a run of the lock and scheduler rows, with m123 and m451.
+  killed in a run of the lock and scheduler rows, with m123 and m451. Rows
+  m460, m461 and m463 of the half-cycle step and the sync report, and m121
+  placed again, were added after it and killed in runs of those rows on
+  the RTL of c448b25.
 - Toggle coverage is not measured. The line counters of `make test` make the
   top-level tests about 1.8 times as long, and toggle counters would add to
   that in CI, where the requirement's figure asks for lines and branches.

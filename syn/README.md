@@ -123,8 +123,11 @@ lists the input ports in the combinational cone of every output. Flops and
 macros end a cone. It was run on the RTL of c202f3c for every unit of the
 default build, the code memory arbiter (`UNIT=arb`), the 1PPS block
 (`UNIT=pps`) and the acquisition wrapper with the FFT engine as a black box
-(`UNIT=acq PORTS_BOXES=dgn_fft`), and on the RTL of 6e6b768 for the time
-base. Each run took from 1 s to 4 min 36 s (FFT engine) and at most 2.5 GiB.
+(`UNIT=acq PORTS_BOXES=dgn_fft`), on the RTL of 6e6b768 for the time
+base, and on the RTL of 9251371 for the scheduler and the front end. The
+scheduler's next-tick derivation added the path from `i_next_tick_num` and
+`i_stream_running` to `o_active`, so the time base and the front end, which
+drive those two from registers, deliver them at 20 %. Each run took from 1 s to 4 min 36 s (FFT engine) and at most 2.5 GiB.
 The code memory, the 1PPS block and the acquisition wrapper (apart from its
 units and `o_irq_event`) have none. Every feedthrough is given in the table
 below with its arrivals. The delay is that of the worst path after synthesis
@@ -143,6 +146,7 @@ placement (section 1), so their delay is not given.
 | Scheduler | `o_chctl` (45 %) | `i_cmd` (30 %) | `i_cmd` | 21.4 | 436.9 |
 | Scheduler | `o_wb_ready` (55 %) | `i_cmd` (30 %), `i_wb` (40 %) | `i_wb` | 184.1 | 274.1 |
 | Scheduler | `o_cmd_refused_op` (50 %), not connected in `dgn_top` | `i_cmd` (30 %) | `i_cmd` | 21.4 | 589.6 |
+| Scheduler | `o_active` (50 %) | `i_next_tick_num` and `i_stream_running` (20 %) | `i_next_tick_num` | 341.2 | 575.3 |
 | Time base | `o_tick_ready` (75 %) | `i_rec_ready` (55 %) | `i_rec_ready` | 93.7 | 517.3 |
 | Host interface | `o_tb_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 229.5 | 381.5 |
 | Host interface | `o_err_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 241.5 | 369.5 |
@@ -170,7 +174,10 @@ engine takes about two hours to synthesize, so its feedthroughs have no
 measured delay, and its budgets are checked only by `make synth-unit
 UNIT=fft`, which was not run with them. Every other unit in the table was
 synthesized on 40f0b5b with these budgets and met setup at both corners
-(section 4), the time base on the RTL of 6e6b768.
+(section 4), the time base on the RTL of 6e6b768. The scheduler, the lock
+unit, the loop processor, the front end and the time base were synthesized
+again on 9251371 and meet setup at both corners, and the scheduler's delay
+in the table is from that run.
 
 The chains that these feedthroughs form in `dgn_top` are given in the next
 table, as the arrival at every port along the chain. The driver's budget is
@@ -188,6 +195,7 @@ to 55 % and end at a receiver with 45 %.
 | Command to the control ready | `dgn_host.o_cmd` 30 %, `dgn_sched.o_chctl` 45 %, `dgn_lock.o_chctl_ready` 70 %, fork 75 % | 25 % |
 | Control valid to the queue's pop | `dgn_sched.o_chctl_valid` 40 %, fork 45 %, `dgn_lock.o_ev_ready` 75 % | 25 % |
 | Control valid to the dump ready | `dgn_sched.o_chctl_valid` 40 %, fork 45 %, `dgn_loop.o_dump_ready` 65 % | 35 % |
+| Next tick number or stream running to the tick set | `dgn_timebase.o_next_tick_num` or `dgn_fe.o_stream_running` 20 %, `dgn_sched.o_active` 50 % | 50 % |
 | Command to the write-back ready | `dgn_host.o_cmd` 30 %, `dgn_sched.o_wb_ready` 55 % | 45 % |
 | Write-back to the write-back ready | `dgn_lane.o_wb` 40 %, `dgn_sched.o_wb_ready` 55 % | 45 % |
 | Ring read valid to its ready | `dgn_ring.o_rd_valid` 55 %, `dgn_lane.o_rd_ready` 75 % | 25 % |
@@ -403,8 +411,10 @@ same on c202f3c, 9bcf064 and 40f0b5b, and the time base was also run on the
 RTL of 6e6b768, which its layout uses. The FFT engine was not run with the
 new budgets. The cell counts equal those of the rows above where the RTL is
 the same. The RTL of the time base, the acquisition input and the loop
-processor has changed since their rows. Every run reported no
-unconstrained endpoint or port.
+processor has changed since their rows of 40f0b5b. The rows of 9251371 give
+the units whose RTL or budgets changed since, with the budgets of
+`syn/constraint.sdc` on that commit. Every run reported no unconstrained
+endpoint or port.
 
 | Unit | Cells | Slack WC (ps) | Slack BC (ps) | Worst path at WC | Commit | Make target |
 |------|------:|--------------:|--------------:|------------------|--------|-------------|
@@ -421,6 +431,10 @@ unconstrained endpoint or port.
 | Host interface | 44,452 | 369.5 | 493.4 | `i_err_rec_valid` to `o_err_rec_ready` | 40f0b5b | `make synth-unit UNIT=host` |
 | Acquisition input | 85,175 | 153.6 | 315.8 | `i_verify_mark_room` to `o_verify_mark_valid` | 40f0b5b | `make synth-unit UNIT=acq_in` |
 | Detector | 100,909 | 264.4 | 372.2 | `i_pass_valid` to `o_idle` | 40f0b5b | `make synth-unit UNIT=det` |
+| Scheduler | 184,122 | 252.9 | 364.3 | `i_wb` to the context RAM address | 9251371 | `make synth-unit UNIT=sched` |
+| Lock unit | 81,116 | 569.1 | 596.3 | `i_chctl` to `o_chctl_ready` | 9251371 | `make synth-unit UNIT=lock` |
+| Loop processor | 82,760 | 559.0 | 585.8 | `i_chctl_valid` to `o_dump_ready` | 9251371 | `make synth-unit UNIT=loop` |
+| Front end | 33,361 | 510.4 | 561.6 | `i_source` to `o_pb_ready` | 9251371 | `make synth-unit UNIT=fe` |
 
 The ring and the event queue lost the most, because an input that arrived
 at 40 % now arrives at 50 % (the ring's `i_stream_start_pulse`) or at 75 %
