@@ -435,6 +435,7 @@ endpoint or port.
 | Lock unit | 81,116 | 569.1 | 596.3 | `i_chctl` to `o_chctl_ready` | 9251371 | `make synth-unit UNIT=lock` |
 | Loop processor | 82,760 | 559.0 | 585.8 | `i_chctl_valid` to `o_dump_ready` | 9251371 | `make synth-unit UNIT=loop` |
 | Front end | 33,361 | 510.4 | 561.6 | `i_source` to `o_pb_ready` | 9251371 | `make synth-unit UNIT=fe` |
+| Time base | 27,221 | 504.8 | 562.4 | Next tick number register to `o_next_tick_num` | 9251371 | `make synth-unit UNIT=timebase` |
 
 The ring and the event queue lost the most, because an input that arrived
 at 40 % now arrives at 50 % (the ring's `i_stream_start_pulse`) or at 75 %
