@@ -289,7 +289,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 72.5 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the time base of 6e6b768 has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the time base (on 9251371) has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.5% of lines and 95.8% of branches, whole RTL 99.5% of lines and 98.6% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` on 50ea57e | `make test` then `make coverage`, per-unit table in the coverage document |
 
@@ -398,8 +398,9 @@ also named in `dv/known_issues.txt`.
   searches was made.
 - The time base and the event queue have layouts that meet every check,
   with the unit port budgets and hold repaired to a 20 ps margin: the time
-  base on the RTL of 6e6b768 (`make pnr UNIT=timebase`, first run, 151.9 ps
-  of setup slack at WC and 9.6 ps of hold slack at BC) and the event queue
+  base on 9251371, whose budgets deliver its next tick number at 20 %
+  (`make pnr UNIT=timebase`, 151.9 ps of setup slack at WC and 9.6 ps of
+  hold slack at BC) and the event queue
   (`make pnr UNIT=evq` on 97702ef, second run, 21.8 ps and 3.8 ps). The
   event queue's first run met timing with no DRC violation but failed the
   final power grid check on the rows east of its macros, which a core two

@@ -651,38 +651,41 @@ that has been started, with the current layouts last.
 | Host interface | 45,707 | Stopped in detailed placement | `make pnr UNIT=host` |
 | Event queue, unit port budgets and hold margin | 1,937 | Routed with no DRC violation, met at both corners, passed in the second of two runs | `make pnr UNIT=evq FLOW_JOBS=4` |
 | Time base on the RTL of 6e6b768, unit port budgets and hold margin | 27,221 | Routed with no DRC violation, met at both corners, passed | `make pnr UNIT=timebase FLOW_JOBS=4 RTL_ROOT=<rtl of 6e6b768>` |
+| Time base, unit port budgets of 9251371 and hold margin | 27,221 | Routed with no DRC violation, met at both corners, passed | `make pnr UNIT=timebase FLOW_JOBS=4` |
 
 The event queue and the time base were laid out again with the budgets of
 section 2.1 and with hold repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`
 in `syn/config.mk`). The time base was laid out from the RTL of 6e6b768,
 read through `RTL_ROOT` from a copy of that commit's `rtl` folder, with the
-constraints and flow of 40f0b5b. Their figures are given in the next
-table, as printed by `scripts/pnr_report.py`. Wall time and peak memory
+constraints and flow of 40f0b5b. It was laid out again on 9251371, whose
+constraints deliver its next tick number at 20 % and whose time base RTL
+differs from 6e6b768 only in a package field the unit does not use. Their
+figures are given in the next table, as printed by `scripts/pnr_report.py`. Wall time and peak memory
 were measured with `/usr/bin/time -v` around the make target, on a machine
-shared with other work at a load of 17 to 22 on eight cores. The peak is
+shared with other work at a load of 17 to 22 on eight cores (3 to 8 for the run of 9251371). The peak is
 that of the largest process, which was detailed routing in every run.
 
-| Figure | Event queue, first run | Event queue, second run | Time base |
-|--------|-----------------------:|------------------------:|----------:|
-| Flow and constraints | c202f3c | 97702ef | 40f0b5b |
-| RTL | c202f3c | 97702ef | 6e6b768 |
-| Die (um) | 218 x 62 | 228.8 x 62 | 93.7 x 93.7 |
-| Setup WNS / TNS at WC (ps) | 29.4 / 0.0 | 21.8 / 0.0 | 151.9 / 0.0 |
-| Setup WNS / TNS at BC (ps) | 180.1 / 0.0 | 176.2 / 0.0 | 449.0 / 0.0 |
-| Hold WNS / TNS at BC (ps) | 9.6 / 0.0 | 3.8 / 0.0 | 9.6 / 0.0 |
-| Hold WNS / TNS at WC (ps) | 102.1 / 0.0 | 102.0 / 0.0 | 90.8 / 0.0 |
-| DRC count | 0 | 0 | 0 |
-| Unrouted nets | 0 | 0 | 0 |
-| Unconstrained endpoints and ports | 0 | 0 | 0 |
-| Power grid check of the final report | Failed (PSM-0069) | Passed | Passed |
-| Core area (um2) | 12,885.5 | 13,529.9 | 8,387.6 |
-| Utilization | 18.0 % | 17.2 % | 45.3 % |
-| Standard-cell area (um2) | 682.5 | 686.7 | 3,801.6 |
-| Macros | 16 (1,634.3 um2) | 16 (1,634.3 um2) | 0 |
-| Hold buffers, clock tree synthesis and global routing | 31 and 5 | 6 and 5 | 36 and 317 |
-| Peak memory (MiB) | 6,193 | 6,374 | 10,072 |
-| Wall time | 42 min 51 s | 19 min 3 s | 1 h 13 min 36 s |
-| Result of the target | Failed | Passed | Passed |
+| Figure | Event queue, first run | Event queue, second run | Time base | Time base, next tick number at 20 % |
+|--------|-----------------------:|------------------------:|----------:|----------:|
+| Flow and constraints | c202f3c | 97702ef | 40f0b5b | 9251371 |
+| RTL | c202f3c | 97702ef | 6e6b768 | 9251371 |
+| Die (um) | 218 x 62 | 228.8 x 62 | 93.7 x 93.7 | 93.7 x 93.7 |
+| Setup WNS / TNS at WC (ps) | 29.4 / 0.0 | 21.8 / 0.0 | 151.9 / 0.0 | 151.9 / 0.0 |
+| Setup WNS / TNS at BC (ps) | 180.1 / 0.0 | 176.2 / 0.0 | 449.0 / 0.0 | 419.8 / 0.0 |
+| Hold WNS / TNS at BC (ps) | 9.6 / 0.0 | 3.8 / 0.0 | 9.6 / 0.0 | 9.6 / 0.0 |
+| Hold WNS / TNS at WC (ps) | 102.1 / 0.0 | 102.0 / 0.0 | 90.8 / 0.0 | 90.8 / 0.0 |
+| DRC count | 0 | 0 | 0 | 0 |
+| Unrouted nets | 0 | 0 | 0 | 0 |
+| Unconstrained endpoints and ports | 0 | 0 | 0 | 0 |
+| Power grid check of the final report | Failed (PSM-0069) | Passed | Passed | Passed |
+| Core area (um2) | 12,885.5 | 13,529.9 | 8,387.6 | 8,387.6 |
+| Utilization | 18.0 % | 17.2 % | 45.3 % | 45.3 % |
+| Standard-cell area (um2) | 682.5 | 686.7 | 3,801.6 | 3,801.6 |
+| Macros | 16 (1,634.3 um2) | 16 (1,634.3 um2) | 0 | 0 |
+| Hold buffers, clock tree synthesis and global routing | 31 and 5 | 6 and 5 | 36 and 317 | 36 and 317 |
+| Peak memory (MiB) | 6,193 | 6,374 | 10,072 | 10,113 |
+| Wall time | 42 min 51 s | 19 min 3 s | 1 h 13 min 36 s | 56 min 40 s |
+| Result of the target | Failed | Passed | Passed | Passed |
 
 The first run of the event queue routed with no violation and met every
 timing check, with hold at BC 9.6 ps above zero where the runs without the
