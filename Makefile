@@ -88,7 +88,7 @@ VERILATOR_QUICK        := acq_in acq_in_st1 acq_regs acq_regs_small codegen code
                           common_ram_macro det_fft1024 fe fe_sb2 fft_pipe_1024 fft_pipe_2048_inv \
                           fft_pipe_4096 fft_twiddle_factors_step0 fft_twiddle_factors_step4 \
                           fft_twiddle_step0 fft_twiddle_step3 host_dma host_large host_small \
-                          loop_ch128 sched_small timebase_pps timebase_wide
+                          lock_ch16 loop_ch128 sched_small timebase_pps timebase_wide
 VERILATOR_MID          := fft_engine_1024 fft_pipe fft_pipe_inv lockloop ring_sb2
 VERILATOR_RUNTIME      ?= $(TEST_BUILD_ABS)/runtime
 VERILATOR_CXXOPT_MUTANT ?= -O1

@@ -412,8 +412,8 @@ also named in `dv/known_issues.txt`.
   RTL has changed since for the converter levels. The synthesized time base
   netlist and the routed one of this layout pass the 13 time base unit
   tests of the gate-level list in Icarus Verilog from unknown flops
-  (`make gate-timebase`, with the synthesized netlist of fa4c9f5's RTL and
-  the routed netlist of 6e6b768's, which has the same time base RTL). The
+  (`make gate-timebase GATE_ROUTED=required` on 9251371, with the
+  synthesized and routed netlists of that commit). The
   routed event queue netlist was not simulated, and `make gate-top` was
   not run on this release. The code
   memory was not detail-routed with its new floorplan, and the host
