@@ -118,8 +118,8 @@ Results
 =======
 
 The figures below were measured by ``make coverage`` on the data of the
-``make test`` on 50ea57e, in which all 364 tests passed or failed as listed
-(``model_accuracy_dll``). The twiddle ROM of the
+``make test`` of ``.ci/run`` on f6766c4, in which all 379 tests passed or
+failed as listed (``model_accuracy_dll``). The twiddle ROM of the
 FFT carries no counters, so the FFT figures leave out its table lines. The
 two exclusions match four points that no test reached.
 
@@ -191,19 +191,19 @@ two exclusions match four points that no test reached.
      - 166
      - 100.0
    * - lock
-     - 714
-     - 722
+     - 727
+     - 735
      - 98.9
-     - 380
-     - 387
+     - 386
+     - 393
      - 98.2
    * - loop
-     - 879
-     - 892
-     - 98.5
-     - 437
-     - 456
-     - 95.8
+     - 865
+     - 877
+     - 98.6
+     - 425
+     - 440
+     - 96.6
    * - ring
      - 144
      - 144
@@ -212,8 +212,8 @@ two exclusions match four points that no test reached.
      - 54
      - 100.0
    * - sched
-     - 725
-     - 727
+     - 748
+     - 750
      - 99.7
      - 273
      - 274
@@ -233,12 +233,12 @@ two exclusions match four points that no test reached.
      - 25
      - 100.0
    * - total
-     - 7072
-     - 7111
+     - 7094
+     - 7132
      - 99.5
-     - 3234
-     - 3279
-     - 98.6
+     - 3228
+     - 3269
+     - 98.7
 
 The missed lines lie in small areas of at most seven lines each, the largest
 in the loop unit's discriminators, core and divider, the acquisition input

@@ -101,21 +101,21 @@ mutant rows below), each as a timed step. Its budget is 90 minutes with the
 whole script pinned to two cores (`taskset -c 0,1 bash .ci/run` on a clean
 clone with an empty `HOME`), and it aims at 30 minutes on eight cores.
 
-`.ci/run` was timed on clean clones of fa4c9f5 with an empty `HOME`, two
-runs side by side on the eight-core development machine. Pinned to cores 0
-and 1 (`taskset -c 0,1`) it passed in 4,346 s (72 minutes): `make lint`
-37 s, `make test` 3,469 s (363 passed, and `model_accuracy_dll` failed as
-listed), `make coverage` 9 s, `make elab` 18 s, `make formal-ci` 80 s and
-`make mutants-ci` 732 s (115 rows killed and 5 waived or proved
-equivalent). Its `make test` took 2,856 s of processor time for the 52 unit
-models, 826 s for the three top-level models, 349 s for the unit tests and
-2,799 s for the top-level tests. Pinned to the other six cores
-(`taskset -c 2-7`) at the same time it passed in 1,740 s (29 minutes):
-`make lint` 14 s, `make test` 1,268 s, `make coverage` 12 s, `make elab`
-24 s, `make formal-ci` 109 s and `make mutants-ci` 312 s. It was not timed
-on all eight cores alone. The later commits change only documents, the
-time base's gate-level wrapper and the gate-level test list, none of which
-the targets of `.ci/run` use.
+`.ci/run` was timed on a clean clone of f6766c4 with an empty `HOME`,
+pinned to cores 0 and 1 (`taskset -c 0,1`) of the eight-core development
+machine while a layout, syntheses and a second `make test` ran on the other
+six. It passed in 6,324 s (105 minutes), over the 90-minute budget:
+`make lint` 37 s, `make test` 5,410 s (378 passed, and `model_accuracy_dll`
+failed as listed), `make coverage` 8 s, `make elab` 18 s, `make formal-ci`
+79 s and `make mutants-ci` 767 s (117 rows killed and 5 waived or proved
+equivalent). Its `make test` took 6,908 s of processor time for the 52 unit
+models, 716 s for the three top-level models, 336 s for the unit tests and
+2,741 s for the top-level tests. Of the unit models, the 16-channel lock
+unit model took 5,455 s of processor time and 5,147 s of wall time, because
+GCC at -O2 works superlinearly on its testbench coroutine. From d64b450 that
+model is compiled at -O0, which builds it in 66 s with its test still under
+a second (`make test T=lock_held_full`). `.ci/run` has not yet been timed
+on d64b450 or a later commit.
 
 ### Coverage in CI
 
@@ -291,7 +291,7 @@ requirement's targets are given beside them unchanged.
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
 | Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the time base (on 9251371) has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
-| Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.5% of lines and 95.8% of branches, whole RTL 99.5% of lines and 98.6% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` on 50ea57e | `make test` then `make coverage`, per-unit table in the coverage document |
+| Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.6% of lines and 96.6% of branches, whole RTL 99.5% of lines and 98.7% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` of `.ci/run` on f6766c4 | `make test` then `make coverage`, per-unit table in the coverage document |
 
 The accuracy rows are measured on the bit-exact model of the specification,
 as the specification's tracking accuracy section defines them. The
