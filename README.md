@@ -338,6 +338,16 @@ within its standard error.
 Each line gives an issue and its reason. Tests that are expected to fail are
 also named in `dv/known_issues.txt`.
 
+- `.ci/run` took 105 minutes pinned to two cores on f6766c4, over its
+  90-minute budget, because the 16-channel lock unit model took 5,147 s to
+  compile at -O2 (see Running). That model is compiled at -O0 from d64b450,
+  and the whole script has not been timed again since.
+- The tests of the sync correction applied once (`top_sync_once_*`) hold the
+  loops still in stage 0, so the group alignment after a correction in
+  stages 2 and 3 is not run with them, and they pause playback at every
+  block boundary to read the context back.
+- A stepping update whose dump also declares a loss of lock still returns
+  half_step = 1, so the carrier is stepped as the channel returns to stage 1.
 - DLL jitter misses its target at 4.092 Msps: 141.5% of the thermal-noise
   expression over 90 pooled windows (standard error 4.5%,
   `make accuracy-pooled`), where 125% is allowed. At exactly four samples
