@@ -359,11 +359,17 @@ SYN_UNIT.det      := dgn_det rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.acq      := dgn_acq rtl/codegen/codegen.f rtl/acq/acq.f
 SYN_UNIT.pps      := dgn_pps rtl/timebase/timebase.f
 SYN_UNIT.arb      := dgn_codemem_arb rtl/codegen/codegen.f rtl/top/dgn_codemem_arb.sv
+SYN_UNIT.acq_regs := dgn_acq_regs rtl/codegen/codegen.f rtl/acq/acq.f
 UNIT         ?=
 unit_top      = $(or $(firstword $(SYN_UNIT.$(1))),dgn_$(1))
 unit_lists    = rtl/common/common.f $(or $(wordlist 2,99,$(SYN_UNIT.$(1))),rtl/$(1)/$(1).f)
 UNIT_TOP      = $(call unit_top,$(UNIT))
 UNIT_LISTS    = $(call unit_lists,$(UNIT))
+
+# UNIT_PARAMS overrides unit parameters as name/value pairs, with its own
+# flow variant.
+UNIT_PARAMS  ?=
+UNIT_SUFFIX   = $(if $(strip $(UNIT_PARAMS)),_$(subst $(eval) ,_,$(strip $(UNIT_PARAMS))))
 
 # Units of the default build that are synthesized on their own, once each.
 # Their parameters are those of the default build, and LANE_ID reaches only
@@ -380,7 +386,7 @@ orfs = $(if $(FLOW_HOME),,$(error FLOW_HOME must point at the OpenROAD flow)) \
        TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
            FLOW_VARIANT=$(2) DGN_ROOT=$(CURDIR) DGN_DESIGN=$(1) NUM_CORES=$(FLOW_JOBS) \
-           DGN_TOP_PARAMS="$(4)" DGN_VERILOG_FILES="$(call rtl_files,$(3))" $(5)
+           DGN_TOP_PARAMS="$(4)" DGN_VERILOG_FILES="$(call sources,$(3))" $(5)
 
 # Synthesis, then setup timing at both corners and the summary of cells per
 # unit and slack per clock. The summary fails on a missing report or section.
@@ -428,7 +434,7 @@ endif
 
 synth-unit:
 	$(if $(UNIT),,$(error UNIT must name a unit, for example UNIT=lane))
-	$(call synth_flow,$(UNIT_TOP),unit_$(UNIT),$(UNIT_LISTS),)
+	$(call synth_flow,$(UNIT_TOP),unit_$(UNIT)$(UNIT_SUFFIX),$(UNIT_LISTS),$(UNIT_PARAMS))
 
 # Generic gates of one unit by source line, before technology mapping
 synth-lines:
@@ -454,19 +460,40 @@ synth-ports:
 	    $(YOSYS) -q -l $(SYN_WORK)/ports/$(UNIT).log -c syn/feedthrough.tcl
 	@awk 'NF > 1' $(SYN_WORK)/ports/$(UNIT).txt
 
-# Place and route of the whole design, or of one unit with UNIT=<unit> from
-# the unit's own synthesis, then the summary of slack, DRC count and area.
-# The summary fails on a missing report or section.
-PNR_VARIANT = pnr_$(UNIT)
+# Place and route, unit by unit. Plain make pnr lays out every unit of
+# PNR_UNITS in turn, carries on past a unit that fails, and fails at the end
+# if any did. make pnr UNIT=<unit> lays out one unit, from the unit's own
+# synthesis to the final report, then prints the summary of slack, DRC
+# count and area. The summary fails on a missing report or section.
+PNR_UNITS := evq codemem pps timebase fe acq_regs host ring sched lock loop lane acq_in det fft
+
+# A unit past 40,000 cells in the default build is laid out at reduced size
+# where its parameters shrink it, with every build parameter it has at its
+# smallest legal value. The lock unit, loop processor and acquisition input
+# are no smaller there, and the lane has no parameter, so they are laid out
+# at full size.
+PNR_PARAMS.host   := CHANNELS 8 STREAMS 1 SAMPLE_BITS 2 FFT_MAX 1024
+PNR_PARAMS.ring   := STREAMS 1 SAMPLE_BITS 2
+PNR_PARAMS.sched  := CHANNELS 8 STREAMS 1
+PNR_PARAMS.det    := FFT_MAX 1024
+PNR_PARAMS.fft    := FFT_MAX 1024
+
+pnr_params  = $(PNR_PARAMS.$(1))
+pnr_variant = pnr_$(1)$(if $(strip $(PNR_PARAMS.$(1))),_reduced)
+PNR_VARIANT = $(call pnr_variant,$(UNIT))
+PNR_FLOW    = $(call orfs,$(UNIT_TOP),$(PNR_VARIANT),$(UNIT_LISTS),$(call pnr_params,$(UNIT)))
 
 pnr:
 ifeq ($(strip $(UNIT)),)
-	$(call orfs,$(TOP),$(FLOW_VARIANT),rtl/dgn.f,$(FLOW_PARAMS)) finish
+	@failed=; for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "make pnr: failed:$$failed" >&2; exit 1; fi; \
+	echo "make pnr: every unit passed"
 else
-	$(call orfs,$(UNIT_TOP),$(PNR_VARIANT),$(UNIT_LISTS),) finish
-	$(call orfs,$(UNIT_TOP),$(PNR_VARIANT),$(UNIT_LISTS),) \
-	    run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=dgn_pnr_sta
-	$(PYTHON) scripts/pnr_report.py --design $(UNIT_TOP) \
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=dgn_pnr_sta
+	$(PYTHON) scripts/pnr_report.py --design $(UNIT_TOP) --params "$(call pnr_params,$(UNIT))" \
 	    --reports $(call syn_reports,$(PNR_VARIANT)) --logs $(call syn_logs,$(PNR_VARIANT))
 endif
 
@@ -478,7 +505,7 @@ PNR_STEPS = synth floorplan place cts grt
 pnr-step:
 	$(if $(UNIT),,$(error UNIT must name a unit, for example UNIT=evq))
 	$(if $(and $(filter 1,$(words $(PNR_STEP))),$(filter $(PNR_STEPS),$(PNR_STEP))),,$(error PNR_STEP must be one of $(PNR_STEPS)))
-	$(call orfs,$(UNIT_TOP),$(PNR_VARIANT),$(UNIT_LISTS),) $(PNR_STEP)
+	$(PNR_FLOW) $(PNR_STEP)
 
 # --- housekeeping ------------------------------------------------------------
 RTL_SOURCES = $(shell find rtl -name '*.sv')

@@ -86,6 +86,7 @@ def parse_memory(logs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--design", required=True)
+    parser.add_argument("--params", default="", help="unit parameters of a reduced size, name/value pairs")
     parser.add_argument("--reports", required=True, help="report folder of the flow variant")
     parser.add_argument("--logs", required=True, help="log folder of the flow variant")
     args = parser.parse_args()
@@ -98,7 +99,7 @@ def main():
         print(f"pnr_report: {error}", file=sys.stderr)
         return 1
 
-    print(f"{args.design} after routing (ps, um2)")
+    print(f"{args.design} after routing (ps, um2), {args.params or 'default build parameters'}")
     print(f"  {'corner':<8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}")
     for corner in CORNERS:
         print(f"  {corner:<8}{values[f'setup_wns_{corner}']:>12.1f}{values[f'setup_tns_{corner}']:>12.1f}"

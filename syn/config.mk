@@ -66,8 +66,10 @@ export HOLD_SLACK_MARGIN ?= 20
 # Floorplan
 # -----------------------------------------------------------------------------
 # The host interface has 8,267 ports, for which its die at 40 % had 6,072
-# pin positions, so it is floorplanned at 20 %.
-DGN_UTILIZATION.dgn_host = 20
+# pin positions, so it is floorplanned at 20 %. The acquisition registers
+# have 4,516 ports, 200 more than the positions of their die at 40 %.
+DGN_UTILIZATION.dgn_host     = 20
+DGN_UTILIZATION.dgn_acq_regs = 30
 
 export CORE_UTILIZATION   = $(if $(DIE_AREA),,$(or $(DGN_UTILIZATION.$(DGN_DESIGN)),40))
 export CORE_ASPECT_RATIO  = 1
@@ -101,6 +103,15 @@ DGN_MACRO_ARRAY.dgn_evq     = 16 7 0
 DGN_DIE_AREA.dgn_codemem    = 0 0 223 364
 DGN_CORE_AREA.dgn_codemem   = 1 1 222 363
 DGN_MACRO_ARRAY.dgn_codemem = 8 6 12
+
+# The sample ring is laid out at reduced size (Makefile, PNR_PARAMS), with
+# one fakeram7_256x256 per bank row and a fakeram7_64x256 for the last row.
+# The flow's macro placer left 1.1 um channels between macros that the
+# power grid could not fill, so the 11 macros sit in two rows of six with
+# 8 um channels, and at least 19 um of cells on every side.
+DGN_DIE_AREA.dgn_ring       = 0 0 280 240
+DGN_CORE_AREA.dgn_ring      = 1 1 279 239
+DGN_MACRO_ARRAY.dgn_ring    = 6 8 12
 
 export DIE_AREA            = $(DGN_DIE_AREA.$(DGN_DESIGN))
 export CORE_AREA           = $(DGN_CORE_AREA.$(DGN_DESIGN))

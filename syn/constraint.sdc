@@ -117,7 +117,7 @@ set arrival_table {
     o_cmd 30  o_source 35
     i_tb_rec_valid 35  i_err_rec_valid 35  o_tb_rec_ready 55  o_err_rec_ready 55
     i_acq_rec_cancel 35  o_acq_rec_ready 55
-    i_acq_irq_event 60  i_wblock 40
+    i_acq_irq_event 80  i_wblock 40
     i_axil_awvalid 40  i_axil_awaddr 40  i_axil_wvalid 40  i_axil_wdata 40
     i_axil_wstrb 40  i_axil_bready 40  i_axil_arvalid 40  i_axil_araddr 40
     i_axil_rready 40  i_axi_awready 40  i_axi_wready 40  i_axi_bvalid 40
@@ -156,6 +156,18 @@ set arrival_table {
     i_pass_valid 55  i_pass_desc 40  i_pass_first 40  i_cand_ready 55
     o_pass_ready 60  o_cand_valid 60  o_rec_valid 60  o_idle 70
     i_rec_ready 65
+  }
+  dgn_codemem_arb {
+    i_lock_req 45  i_lock_addr 45  i_acq_req 45  i_acq_addr 45
+    o_aux_req 55  o_aux_addr 55  i_aux_rvalid 45  i_aux_rdata 45
+    o_lock_rvalid 55  o_lock_rdata 55  o_acq_rvalid 55  o_acq_rdata 55
+  }
+  dgn_acq_regs {
+    i_wblock 40  i_det_idle 70  i_engine_done 75  o_job 40  o_kill 40
+    o_job_end 80  o_irq_event 80
+  }
+  dgn_pps {
+    i_rf_write 55
   }
   dgn_fft {
     i_job 40  i_kill 40  i_fwd_req_ready 60  i_cand_valid 60  i_pass_ready 60

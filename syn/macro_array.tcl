@@ -24,14 +24,15 @@ if {[llength $macros] == 0} {
 set macros [lsort -dictionary -index 0 $macros]
 
 # Array size
-set master [[lindex $macros 0 1] getMaster]
+# Every slot of the array takes the largest macro, and a smaller macro sits
+# at the foot of its slot.
+set width  0.0
+set height 0.0
 foreach entry $macros {
-  if {[[lindex $entry 1] getMaster] ne $master} {
-    error "macro_array: [lindex $entry 0] is not a [$master getName]"
-  }
+  set master [[lindex $entry 1] getMaster]
+  set width  [expr {max($width, double([$master getWidth]) / $dbu)}]
+  set height [expr {max($height, double([$master getHeight]) / $dbu)}]
 }
-set width  [expr {double([$master getWidth]) / $dbu}]
-set height [expr {double([$master getHeight]) / $dbu}]
 set rows   [expr {([llength $macros] + $columns - 1) / $columns}]
 
 set array_width  [expr {$columns * $width + ($columns - 1) * $gap_x}]
