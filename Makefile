@@ -207,7 +207,7 @@ help:
 	@echo "make synth-unit synthesis and timing of one unit, UNIT=<unit>"
 	@echo "make synth-lines generic gates of one unit by source line, UNIT=<unit>"
 	@echo "make synth-ports combinational port-to-port paths of one unit, UNIT=<unit>"
-	@echo "make pnr        ASAP7 place and route (OpenROAD flow), one unit with UNIT=<unit>"
+	@echo "make pnr        ASAP7 place and route of every unit in turn (OpenROAD flow), one with UNIT=<unit>"
 	@echo "make pnr-step   one unit up to a flow step, UNIT=<unit> PNR_STEP=<synth|floorplan|place|cts|grt>"
 	@echo "make gate-units unit tests on synthesized and routed unit netlists (Icarus), one with gate-<unit>"
 	@echo "make gate-reset the netlist of make synth from unknown state through reset (Icarus, FLOW_PARAMS)"
@@ -477,6 +477,11 @@ PNR_PARAMS.ring   := STREAMS 1 SAMPLE_BITS 2
 PNR_PARAMS.sched  := CHANNELS 8 STREAMS 1
 PNR_PARAMS.det    := FFT_MAX 1024
 PNR_PARAMS.fft    := FFT_MAX 1024
+
+# The memory of detailed routing grows with its threads, so a layout runs
+# on four threads at most unless FLOW_JOBS is given on the command line.
+PNR_JOBS ?= $(firstword $(filter $(JOBS),1 2 3) 4)
+pnr pnr-step: FLOW_JOBS = $(PNR_JOBS)
 
 pnr_params  = $(PNR_PARAMS.$(1))
 pnr_variant = pnr_$(1)$(if $(strip $(PNR_PARAMS.$(1))),_reduced)

@@ -44,7 +44,8 @@ DGN_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
 export ADDITIONAL_LEFS    = $(foreach m,$(DGN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(DGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY    = fake.*
-export MACRO_PLACE_HALO   = 2 2
+DGN_MACRO_HALO.dgn_lock = 5 5
+export MACRO_PLACE_HALO   = $(or $(DGN_MACRO_HALO.$(DGN_DESIGN)),2 2)
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -61,15 +62,32 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # global routing, with estimated parasitics, and routed units missed hold at
 # BC by up to 6.6 ps when it was repaired to zero.
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL        = $(DGN_ROOT)/syn/hold_repair.tcl
+
+# The acquisition registers' 3,798 registered outputs each need a chain of
+# hold buffers for the 5 % hold budget of their ports, beyond the default
+# buffer cap of the flow's repair, so syn/hold_repair.tcl repairs them.
+DGN_HOLD_HOOK_ONLY = dgn_acq_regs
+export SKIP_CTS_REPAIR_TIMING = $(if $(filter $(DGN_HOLD_HOOK_ONLY),$(DGN_DESIGN)),1,0)
 
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
 # The host interface has 8,267 ports, for which its die at 40 % had 6,072
 # pin positions, so it is floorplanned at 20 %. The acquisition registers
-# have 4,516 ports, 200 more than the positions of their die at 40 %.
+# have 4,516 ports, 200 more than the positions of their die at 40 %, and
+# their 3,798 registered outputs take about 2,200 hold buffers near the die
+# edge, for which detailed placement at 30 % found no room. The scheduler
+# at reduced size has 13,962, against 8,640 positions at 40 %.
+# The lock unit's clock tree synthesis adds about 7,400 hold buffers, most of
+# them at the write data of its 39 macros, and at 40 % detailed placement
+# found no site for 113 of them. At 30 % the macro placer left a channel
+# of 1.1 um that the power grid could not fill, so its macros keep 5 um
+# halos.
 DGN_UTILIZATION.dgn_host     = 20
-DGN_UTILIZATION.dgn_acq_regs = 30
+DGN_UTILIZATION.dgn_acq_regs = 20
+DGN_UTILIZATION.dgn_sched    = 14
+DGN_UTILIZATION.dgn_lock     = 30
 
 export CORE_UTILIZATION   = $(if $(DIE_AREA),,$(or $(DGN_UTILIZATION.$(DGN_DESIGN)),40))
 export CORE_ASPECT_RATIO  = 1

@@ -155,7 +155,7 @@ set arrival_table {
     i_job 40  i_kill 40
     i_pass_valid 55  i_pass_desc 40  i_pass_first 40  i_cand_ready 55
     o_pass_ready 60  o_cand_valid 60  o_rec_valid 60  o_idle 70
-    i_rec_ready 65
+    i_rec_ready 85
   }
   dgn_codemem_arb {
     i_lock_req 45  i_lock_addr 45  i_acq_req 45  i_acq_addr 45
@@ -164,7 +164,7 @@ set arrival_table {
   }
   dgn_acq_regs {
     i_wblock 40  i_det_idle 70  i_engine_done 75  o_job 40  o_kill 40
-    o_job_end 80  o_irq_event 80
+    o_job_end 80  o_irq_event 80  i_err_ready 85
   }
   dgn_pps {
     i_rf_write 55

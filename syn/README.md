@@ -17,15 +17,17 @@ report or section, and the target fails when a slack is negative or an
 endpoint or port is unconstrained (section 2). Before placement the reset
 ports drive every register through one unbuffered net, so paths that start
 at `i_rst_n` or `i_srst_n` are left out of this check.
-They are timed by `make pnr`, which runs the flow to the final report.
+They are timed in the layouts of `make pnr` (section 5).
 
 `make synth-unit UNIT=<unit>` does the same for one unit with its own
-default parameters, which are those of the default build. A unit is
+default parameters, which are those of the default build, or with the
+parameters given as name and value pairs in `UNIT_PARAMS`, in a flow
+variant of their own. A unit is
 `dgn_<unit>` from `rtl/<unit>/<unit>.f` unless the Makefile lists it
 otherwise (`lane`, `codegen`, `codemem`, `evq` and the acquisition units
 `acq_in`, `fft`, `fft_pipe` and `det`, which read the whole acquisition file
-list). Unit runs are the way to time blocks of the design that are too large
-to place and route whole. The ports of a unit have the budgets of section
+list). The acquisition registers (`acq_regs`), the 1PPS block (`pps`) and
+the code memory arbiter (`arb`) can also be run alone. The ports of a unit have the budgets of section
 2.1. `fft_pipe` is the forward pipeline (`INVERSE` = 0). The inverse
 pipeline is timed only inside the FFT engine run.
 
@@ -49,7 +51,7 @@ two netlists define the same module. With `FLOW_PARAMS` set, the design is
 synthesized whole in one run.
 
 The build parameters of the top are set by `FLOW_PARAMS` as name and value
-pairs, for example `make pnr FLOW_PARAMS="CHANNELS 8 STREAMS 1"`. An empty
+pairs, for example `make synth FLOW_PARAMS="CHANNELS 8 STREAMS 1"`. An empty
 value gives the default build. Each parameter set and each unit has its own
 flow variant, and all results are written below `build/syn/` in the usual
 flow layout (`logs`, `reports`, `results`, `objects`, then
@@ -127,12 +129,14 @@ default build, the code memory arbiter (`UNIT=arb`), the 1PPS block
 base, and on the RTL of 9251371 for the scheduler and the front end. The
 scheduler's next-tick derivation added the path from `i_next_tick_num` and
 `i_stream_running` to `o_active`, so the time base and the front end, which
-drive those two from registers, deliver them at 20 %. Each run took from 1 s to 4 min 36 s (FFT engine) and at most 2.5 GiB.
-The code memory, the 1PPS block and the acquisition wrapper (apart from its
-units and `o_irq_event`) have none. Every feedthrough is given in the table
-below with its arrivals. The delay is that of the worst path after synthesis
-at WC (`dgn_sta_ports.txt` of `make synth-unit UNIT=<unit>`), against the
-budget between the two arrivals. Paths from the reset are left out before
+drive those two from registers, deliver them at 20 %.
+`make synth-ports UNIT=acq_regs` was run on the RTL of 4a2ed3a, as was
+`UNIT=pps`. Each run took from 1 s to 4 min 36 s (FFT engine) and at most 2.5 GiB.
+The code memory, the 1PPS block and the acquisition wrapper apart from its
+units have none. Every feedthrough is given in the table below with its
+arrivals. The delay is that of the worst path after synthesis at WC
+(`dgn_sta_ports.txt` of `make synth-unit UNIT=<unit>`), against the budget
+between the two arrivals. Paths from the reset are left out before
 placement (section 1), so their delay is not given.
 
 | Unit | Output (arrival) | Inputs in its cone (arrival) | Worst input at WC | Delay (ps) | Slack (ps) |
@@ -150,7 +154,7 @@ placement (section 1), so their delay is not given.
 | Time base | `o_tick_ready` (75 %) | `i_rec_ready` (55 %) | `i_rec_ready` | 93.7 | 517.3 |
 | Host interface | `o_tb_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 229.5 | 381.5 |
 | Host interface | `o_err_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 241.5 | 369.5 |
-| Host interface | `o_acq_rec_ready` (55 %) | `i_acq_rec_cancel` (35 %) | `i_acq_rec_cancel` | 60.2 | 550.8 |
+| Host interface | `o_acq_rec_ready` (55 %) | `i_acq_rec_cancel` (35 %) | `i_acq_rec_cancel` | 76.4 | 534.6 |
 | Front end | `o_pb_ready` (55 %) | `i_source` (35 %) | `i_source` | 94.6 | 516.4 |
 | Acquisition input | `o_fwd_req_ready` (60 %) | `i_job` and `i_kill` (40 %) | `i_job` | 390.5 | 220.5 |
 | Acquisition input | `o_verify_mark_valid` (70 %) | `i_dwells`, `i_job`, `i_kill` and `i_search_issued` (40 %), `i_verify_mark_room` (55 %) | `i_verify_mark_room` | 304.6 | 153.6 |
@@ -159,6 +163,8 @@ placement (section 1), so their delay is not given.
 | Detector | `o_cand_valid` (60 %) | `i_kill` (40 %) | `i_kill` | 173.1 | 437.9 |
 | Detector | `o_rec_valid` (60 %) | `i_kill` (40 %) | `i_kill` | 300.5 | 310.5 |
 | Detector | `o_idle` (70 %) | `i_pass_valid` (55 %) | `i_pass_valid` | 193.9 | 264.4 |
+| Acquisition registers | `o_job_end` (80 %) | `i_det_idle` (70 %), `i_reg_*`, `i_overrun`, `i_stopped` and `i_rec_idle` (50 %) | `i_det_idle` | 125.8 | 179.7 |
+| Acquisition registers | `o_irq_event` (80 %) | `i_det_idle` (70 %), `i_reg_*`, `i_running`, `i_overrun`, `i_stopped` and `i_rec_idle` (50 %), `i_wblock` (40 %) | `i_det_idle` | 116.6 | 188.9 |
 | FFT engine | `o_done` (75 %) | `i_cand_valid` (60 %), `i_decided` (50 %), `i_kill` (40 %) | Not synthesized | | |
 | FFT engine | `o_cand_ready` (55 %) | `i_kill` (40 %) | Not synthesized | | |
 | FFT engine | `o_pass_valid`, `o_fwd_ready` and `o_fwd_req_valid` (55 %) | `i_kill` (40 %) | Not synthesized | | |
@@ -169,15 +175,19 @@ queue's `o_tick_push`. It is the only input in the cone of the event queue's
 `o_ev_valid` and `o_ev_ready`, the lane's `o_ev_valid`, the sample ring's
 `o_rd_valid`, `o_rd_req_ready`, `o_acq_valid` and `o_acq_req_ready` and the
 acquisition input's `o_fwd_valid`, which arrive at 55 %, and of the front
-end's `o_rf_write`, which arrives at 55 % of the sample period. The FFT
-engine takes about two hours to synthesize, so its feedthroughs have no
-measured delay, and its budgets are checked only by `make synth-unit
-UNIT=fft`, which was not run with them. Every other unit in the table was
-synthesized on 40f0b5b with these budgets and met setup at both corners
-(section 4), the time base on the RTL of 6e6b768. The scheduler, the lock
+end's `o_rf_write`, which arrives at 55 % of the sample period at the 1PPS
+block's `i_rf_write`. The FFT engine takes about two hours to synthesize, so
+its feedthroughs have no measured delay, and its budgets are checked only by
+`make synth-unit UNIT=fft`, which was not run with them. Every other unit in
+the table but the acquisition registers was synthesized on 40f0b5b with
+these budgets and met setup at both corners (section 4), the time base on
+the RTL of 6e6b768. The scheduler, the lock
 unit, the loop processor, the front end and the time base were synthesized
 again on 9251371 and meet setup at both corners, and the scheduler's delay
-in the table is from that run.
+in the table is from that run. The acquisition registers, the host interface
+and the 1PPS block were synthesized on 4a2ed3a with these budgets and meet
+setup at both corners, and the delays of the first two in the table are
+from that run.
 
 The chains that these feedthroughs form in `dgn_top` are given in the next
 table, as the arrival at every port along the chain. The driver's budget is
@@ -202,23 +212,32 @@ to 55 % and end at a receiver with 45 %.
 | Time base record to the tick ready | `dgn_timebase.o_rec_valid` 35 %, `dgn_host.o_tb_rec_ready` 55 %, `dgn_timebase.o_tick_ready` 75 % | 25 % |
 | Error record to the tick ready | `dgn_sched.o_err_valid` 35 %, `dgn_host.o_tb_rec_ready` 55 %, `dgn_timebase.o_tick_ready` 75 % | 25 % |
 | Either record to the error ready | `o_rec_valid` or `o_err_valid` 35 %, `dgn_host.o_err_rec_ready` 55 % | 45 % |
-| Record cancel to the detector | Cancel register 35 %, `dgn_host.o_acq_rec_ready` 55 %, record merge 65 % | 35 % |
+| Record cancel to the detector | Cancel register 35 %, `dgn_host.o_acq_rec_ready` 55 %, record merge 85 % | 15 % |
 | Source select to the playback ready | `dgn_host.o_source` 35 %, `dgn_fe.o_pb_ready` 55 %, reset gate 60 % | 40 % (board) |
-| Job or kill to the forward request ready | Register 40 %, `dgn_acq_in.o_fwd_req_ready` 60 % | 40 % |
-| Job, kill, dwells or search issue to a verification mark | Register or `dgn_fft.o_search_issued` 40 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
+| Job or kill to the forward request ready | `dgn_acq_regs.o_job` or `o_kill` 40 %, `dgn_acq_in.o_fwd_req_ready` 60 % | 40 % |
+| Job, kill, dwells or search issue to a verification mark | `dgn_acq_regs.o_job` or `o_kill`, dwell register or `dgn_fft.o_search_issued` 40 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
 | Mark room to a verification mark | Mark queue 55 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
 | Write block to a verification mark index | `dgn_ring.o_wblock` 40 %, `dgn_acq_in.o_verify_mark_sidx` 60 % | 40 % |
 | Pass descriptor to the pass ready | `dgn_fft.o_pass_desc` 40 %, `dgn_det.o_pass_ready` 60 % | 40 % |
-| Kill to the engine's done | Register 40 %, `dgn_det.o_cand_valid` 60 %, `dgn_fft.o_done` 75 % | 25 % |
-| Kill to the detector's idle | Register 40 %, `dgn_fft.o_pass_valid` 55 %, `dgn_det.o_idle` 70 % | 30 % |
-| Kill to the detector's record | Register 40 %, `dgn_det.o_rec_valid` 60 % | 40 % |
-| Kill to the engine's readies | Register 40 %, `o_cand_ready`, `o_fwd_ready` or `o_fwd_req_valid` of `dgn_fft` 55 % | 45 % |
-| Write block to the acquisition event | `dgn_ring.o_wblock` 40 %, acquisition registers 60 % | 40 % |
+| Kill to the engine's done | `dgn_acq_regs.o_kill` 40 %, `dgn_det.o_cand_valid` 60 %, `dgn_fft.o_done` 75 % | 25 % |
+| Kill to the acquisition interrupt | `dgn_acq_regs.o_kill` 40 %, `dgn_fft.o_pass_valid` 55 %, `dgn_det.o_idle` 70 %, `dgn_acq_regs.o_irq_event` 80 % | 20 % |
+| Kill to the record registers | `dgn_acq_regs.o_kill` 40 %, `dgn_fft.o_pass_valid` 55 %, `dgn_det.o_idle` 70 %, `dgn_acq_regs.o_job_end` 80 % | 20 % |
+| Kill to the record merge's take | `dgn_acq_regs.o_kill` 40 %, `dgn_fft.o_pass_valid` 55 %, `dgn_det.o_idle` 70 %, `dgn_acq_regs.o_job_end` 80 %, record merge 85 % | 15 % |
+| Kill to the detector's record | `dgn_acq_regs.o_kill` 40 %, `dgn_det.o_rec_valid` 60 % | 40 % |
+| Kill to the engine's readies | `dgn_acq_regs.o_kill` 40 %, `o_cand_ready`, `o_fwd_ready` or `o_fwd_req_valid` of `dgn_fft` 55 % | 45 % |
+| Write block to the acquisition interrupt | `dgn_ring.o_wblock` 40 %, `dgn_acq_regs.o_irq_event` 80 % | 20 % |
+
+The take signal of the acquisition wrapper's record merge takes no record
+in the clock of a job end, so `o_job_end` (80 %) reaches the detector's
+`i_rec_ready` and the acquisition registers' `i_err_ready` through one gate
+of the merge. Both inputs arrive at 85 %, which leaves the merge 5 % after
+`o_job_end` and 30 % after `dgn_host.o_acq_rec_ready`.
 
 After synthesis every feedthrough that was timed fits its budget, so no
-chain needs a register in the RTL. The smallest budget of a feedthrough is
-15 % (458 ps), and the worst slack of a feedthrough after synthesis is
-153.6 ps (`i_verify_mark_room` to `o_verify_mark_valid` of the
+chain needs a register in the RTL. The smallest budget of a
+feedthrough is 10 % (305.5 ps, from `i_det_idle` to both outputs of the
+acquisition registers), and the worst slack of a feedthrough after
+synthesis is 153.6 ps (`i_verify_mark_room` to `o_verify_mark_valid` of the
 acquisition input).
 
 The budgets of the gates between units in the top level are given in the
@@ -232,11 +251,11 @@ next table. These gates are timed only by `make synth` of the whole design.
 | Code memory arbiter, request | `o_cm_req` and `o_cm_addr` of the lock unit and the acquisition input (45 %) | `dgn_codemem.i_aux_*` (55 %) | 10 % |
 | Code memory arbiter, read data | `dgn_codemem.o_aux_*` (45 %) | `i_cm_rvalid` and `i_cm_rdata` of both (55 %) | 10 % |
 | Reset gates of the top's handshake outputs | `o_pb_ready`, `o_axil_*ready`, `o_axi_awvalid`, `o_axi_wvalid` of the units (55 %) | Top port (60 %) | 5 % |
-| Acquisition registers, job and kill | Register | `i_job`, `i_kill` of the acquisition units (40 %) | 40 % |
-| Acquisition registers, interrupt event | Host register writes (50 %), `dgn_ring.o_wblock` (40 %) | `dgn_host.i_acq_irq_event` (60 %) | 10 % |
 | Acquisition mark queues | `dgn_acq_in.o_verify_mark_valid` (70 %), `o_verify_mark_sidx` (60 %) | Queue register | 30 % and 40 % |
 | Acquisition record cancel | Register | `dgn_host.i_acq_rec_cancel` (35 %) | 35 % |
-| Acquisition record merge | `dgn_host.o_acq_rec_ready` (55 %) | `dgn_det.i_rec_ready` (65 %) | 10 % |
+| Acquisition record merge | `dgn_host.o_acq_rec_ready` (55 %) | `dgn_det.i_rec_ready` and `dgn_acq_regs.i_err_ready` (85 %) | 30 % |
+| Acquisition record merge, job end | `dgn_acq_regs.o_job_end` (80 %) | `dgn_det.i_rec_ready` and `dgn_acq_regs.i_err_ready` (85 %) | 5 % |
+| Acquisition record registers | `dgn_acq_regs.o_job_end` (80 %) | Record and cancel registers | 20 % |
 
 What the budgets do not cover is listed below. The assembled design is not
 laid out whole, so none of it is timed after placement.
