@@ -110,7 +110,7 @@ module dgn_acq_in_fwd
   logic                  cur_valid_r;
   fwd_req_t              cur_r;
   logic     [BEAT_W-1:0] beat_r;
-  logic     [BEAT_W-1:0] last_beat;
+  logic     [BEAT_W-1:0] last_beat_r;
   logic                  odd_next_r;
   logic                  sig_even;
   logic                  sig_last;
@@ -119,10 +119,15 @@ module dgn_acq_in_fwd
   logic                  signal_busy;
   logic                  accept;
 
-  assign last_beat = BEAT_W'((BLOCK_SAMPLES / LANES_N << i_size) - 1);
+  // Registered to keep the job size off the request ready. The size changes
+  // only when a job starts, and no signal pass runs in that clock.
+  always_ff @(posedge i_clk) begin
+    last_beat_r <= BEAT_W'((BLOCK_SAMPLES / LANES_N << i_size) - 1);
+  end
+
   assign sig_even   = cur_valid_r && cur_r.kind == FWD_SIGNAL && !odd_next_r && !replica_busy
                       && i_rd_ready && room >= COUNT_W'(2) && !flushing_r;
-  assign sig_last = odd_next_r && beat_r == last_beat;
+  assign sig_last = odd_next_r && beat_r == last_beat_r;
   assign code_start = cur_valid_r && cur_r.kind == FWD_CODE && !replica_busy && !signal_busy
                       && !flushing_r;
   assign o_req_ready = !flushing_r && !i_kill && (!cur_valid_r || sig_last || code_start);
@@ -173,7 +178,7 @@ module dgn_acq_in_fwd
   twiddle_t  [LANES_N-1:0] twiddle;
 
   assign sig_issue = sig_even || odd_next_r;
-  assign half_beats = beat_r[BEAT_W-1:0] >= (last_beat >> 1) + 1'b1;
+  assign half_beats = beat_r[BEAT_W-1:0] >= (last_beat_r >> 1) + 1'b1;
   assign sig_zero = cur_r.half_en && (half_beats != cur_r.half);
   assign o_rd_valid = sig_even;
   assign o_rd_addr  = SNAP_WORD_AW'((SNAP_WORD_AW'(cur_r.slot) << (NLOG_MIN - 3 + int'(i_size)))
@@ -369,6 +374,10 @@ module dgn_acq_in_fwd
   a_even_in_read_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sig_even |-> !beat_r[0])
   else $error("dgn_acq_in_fwd: even beat out of step");
+
+  a_size_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(i_size) |-> !sig_issue)
+  else $error("dgn_acq_in_fwd: job size changed under a signal pass");
 `endif
 
 endmodule

@@ -238,7 +238,7 @@ The targets below are run by hand and are not part of `.ci/run`.
 | `make accuracy-sweep` | code bias and jitter of the model against sample rate, Doppler and spacing |
 | `make accuracy-sweep-pooled` | the conditions of `make accuracy-sweep` pooled over 120 windows each (`ACC_SWEEP_WINDOWS`) |
 | `make synth`, `make synth-unit UNIT=<unit>`, `make synth-lines UNIT=<unit>`, `make synth-ports UNIT=<unit>` | ASAP7 synthesis and timing, generic gates by source section, and the combinational port-to-port paths of a unit |
-| `make pnr UNIT=<unit>` | place and route of one unit, with slack at both corners, DRC count, unconstrained endpoints and area |
+| `make pnr` | ASAP7 place and route of every unit in turn, at reduced size for a unit past 40,000 cells whose parameters make it smaller, failing if any unit misses; `make pnr UNIT=<unit>` for one unit, with slack at both corners, DRC count, unconstrained endpoints and area (`syn/README.md` section 5) |
 | `make gate-units` | the unit tests of the time base and event queue on their synthesized netlists, and on their routed netlists where present, in Icarus Verilog (`make gate-<unit>` for one unit) |
 | `make gate-reset` | the netlist of `make synth` from unknown state through both resets, with every control output checked and the ID register read, in Icarus Verilog |
 | `make gate-reset-host` | the host interface netlist from unknown state through reset, with its handshake outputs checked and the ID register read, in Icarus Verilog |
@@ -289,7 +289,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 72.5 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the time base (on 9251371) has 151.9 ps of setup slack at WC and 9.6 ps of hold slack at BC, and the event queue 21.8 ps and 3.8 ps, both with no DRC violation | `make synth-unit UNIT=<unit>`, `make pnr UNIT=timebase`, `make pnr UNIT=evq`, tables in `syn/README.md` |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the event queue has 21.8 ps of setup slack at WC and 3.8 ps of hold slack at BC and the 1PPS block 669.3 ps and 11.5 ps, with no DRC violation; the time base passed on 9251371 (151.9 ps and 9.6 ps). The scheduler at reduced size misses setup by 203.4 ps after clock tree synthesis and the front end by 19.1 ps after global routing, and the other units have no routed figure (known issues) | `make synth-unit UNIT=<unit>`, `make pnr UNIT=<unit>`, tables in `syn/README.md` section 5 |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.6% of lines and 96.6% of branches, whole RTL 99.5% of lines and 98.7% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` of `.ci/run` on f6766c4 | `make test` then `make coverage`, per-unit table in the coverage document |
 
@@ -406,31 +406,33 @@ also named in `dv/known_issues.txt`.
   channels whose code periods are shorter than a block. This is a limit of
   the specification. No top-level run at full load with secondary-code
   searches was made.
-- The time base and the event queue have layouts that meet every check,
-  with the unit port budgets and hold repaired to a 20 ps margin: the time
-  base on 9251371, whose budgets deliver its next tick number at 20 %
-  (`make pnr UNIT=timebase`, 151.9 ps of setup slack at WC and 9.6 ps of
-  hold slack at BC) and the event queue
-  (`make pnr UNIT=evq` on 97702ef, second run, 21.8 ps and 3.8 ps). The
-  event queue's first run met timing with no DRC violation but failed the
-  final power grid check on the rows east of its macros, which a core two
-  strap pitches wider mends. The worst setup path of both event queue runs
-  is a reset gate of an output, with 21.8 ps left of its 10 % budget. The
-  front end (`make pnr UNIT=fe` on 150a75c) still misses hold at BC by
-  6.6 ps from its run without the margin, and it was not laid out again,
-  because its detailed routing needs about 19 GB of the shared machine. Its
-  RTL has changed since for the converter levels. The synthesized time base
-  netlist and the routed one of this layout pass the 13 time base unit
-  tests of the gate-level list in Icarus Verilog from unknown flops
-  (`make gate-timebase GATE_ROUTED=required` on 9251371, with the
-  synthesized and routed netlists of that commit). The
-  routed event queue netlist was not simulated, and `make gate-top` was
-  not run on this release. The code
-  memory was not detail-routed with its new floorplan, and the host
-  interface, floorplanned at 20 % for its 8,267 ports, has no routed figure.
-  The correlator lane, lock unit and loop processor have not been laid out,
-  and at the front end's routing memory they are not expected to fit a
-  24 GiB machine. `syn/README.md` gives every figure.
+- `make pnr` fails. It lays the design out unit by unit (`syn/README.md`
+  section 5), and of its 15 units only the event queue (21.8 ps of setup
+  slack at WC, 3.8 ps of hold slack at BC) and the 1PPS block (669.3 ps and
+  11.5 ps) were routed with every check met in this release's runs. The
+  time base, the sample ring and the acquisition registers had not finished
+  detailed routing, and the code memory, front end and lock unit were
+  stopped in or before it, because detailed routing takes 5 to 9 GiB at two
+  threads and the 24 GiB build machine held at most two such runs beside
+  the others. The host interface at reduced size failed global routing on
+  congestion at 20 % utilization. The scheduler at reduced size misses
+  setup after clock tree synthesis by 203.4 ps on its port-to-port path from
+  `i_wb` to `o_wb_ready` (15 % of the period), and the front end after
+  global routing by 19.1 ps on the reset gate of `o_pb_ready` (10 %). The
+  acquisition input missed setup after clock tree synthesis by 118.8 ps from
+  `i_job` to `o_fwd_req_ready`. Its job size now reaches that ready through
+  a register, and that path has 498.6 ps at WC before placement, but the
+  unit was not placed again. The loop processor, correlator lane and
+  detector were stopped in global routing with positive setup slack after
+  clock tree synthesis, and the FFT engine was not run. The whole of
+  `make pnr` from a clean checkout was not run. The code memory arbiter is
+  not laid out: its hold repair stopped at the buffer cap with 39.8 ps
+  missing against the 20 ps margin, because one output must both be held
+  5 % after the edge from its owner register and pass the code memory's read
+  valid within 10 % of the period. The time base layout of 9251371 passed
+  every check and `make gate-timebase GATE_ROUTED=required` on it. The
+  routed event queue netlist was not simulated, and `make gate-top` was not
+  run on this release.
 - The assembled design is not laid out whole, so no path between units is
   timed after placement. The unit port budgets (`syn/README.md` section
   2.1) make every path between two units, and every chain of port-to-port
@@ -439,8 +441,8 @@ also named in `dv/known_issues.txt`.
   units' clock trees and the top's reset tree (given 5 %) are not timed,
   and the top-level gates between units (control broadcast fork, release
   point, code memory arbiter, reset gates of the top's handshake outputs,
-  acquisition wrapper) are timed only by `make synth`, last run on 1333d62
-  before the budgets. The FFT engine's budgets were not timed, because its
+  the acquisition wrapper's mark queues and record merge) are timed only by
+  `make synth`, last run on 1333d62 before the budgets. The FFT engine's budgets were not timed, because its
   synthesis takes about two hours.
 - A correlator lane is 75,601 cells (`make synth-unit UNIT=lane`), 21% less
   than the 95,732 of the previous trim and 35% less than at first, where

@@ -156,7 +156,7 @@ placement (section 1), so their delay is not given.
 | Host interface | `o_err_rec_ready` (55 %) | `i_tb_rec_valid` and `i_err_rec_valid` (35 %) | `i_err_rec_valid` | 241.5 | 369.5 |
 | Host interface | `o_acq_rec_ready` (55 %) | `i_acq_rec_cancel` (35 %) | `i_acq_rec_cancel` | 76.4 | 534.6 |
 | Front end | `o_pb_ready` (55 %) | `i_source` (35 %) | `i_source` | 94.6 | 516.4 |
-| Acquisition input | `o_fwd_req_ready` (60 %) | `i_job` and `i_kill` (40 %) | `i_job` | 390.5 | 220.5 |
+| Acquisition input | `o_fwd_req_ready` (60 %) | `i_kill` (40 %) | `i_kill` | 112.4 | 498.6 |
 | Acquisition input | `o_verify_mark_valid` (70 %) | `i_dwells`, `i_job`, `i_kill` and `i_search_issued` (40 %), `i_verify_mark_room` (55 %) | `i_verify_mark_room` | 304.6 | 153.6 |
 | Acquisition input | `o_verify_mark_sidx` (60 %) | `i_job` and `i_wblock` (40 %) | `i_job` | 262.0 | 349.0 |
 | Detector | `o_pass_ready` (60 %) | `i_job`, `i_kill`, `i_pass_desc` and `i_pass_first` (40 %) | `i_pass_desc` | 278.3 | 332.7 |
@@ -187,7 +187,12 @@ again on 9251371 and meet setup at both corners, and the scheduler's delay
 in the table is from that run. The acquisition registers, the host interface
 and the 1PPS block were synthesized on 4a2ed3a with these budgets and meet
 setup at both corners, and the delays of the first two in the table are
-from that run.
+from that run. The acquisition input's job size reaches its forward request
+ready through a register, so `i_job` is out of that cone. The row of
+`o_fwd_req_ready` is from `make synth-ports UNIT=acq_in` and `make
+synth-unit UNIT=acq_in` on the RTL of this change, which meets setup at
+both corners with 153.6 ps at WC (`i_verify_mark_room` to
+`o_verify_mark_valid`).
 
 The chains that these feedthroughs form in `dgn_top` are given in the next
 table, as the arrival at every port along the chain. The driver's budget is
@@ -214,7 +219,7 @@ to 55 % and end at a receiver with 45 %.
 | Either record to the error ready | `o_rec_valid` or `o_err_valid` 35 %, `dgn_host.o_err_rec_ready` 55 % | 45 % |
 | Record cancel to the detector | Cancel register 35 %, `dgn_host.o_acq_rec_ready` 55 %, record merge 85 % | 15 % |
 | Source select to the playback ready | `dgn_host.o_source` 35 %, `dgn_fe.o_pb_ready` 55 %, reset gate 60 % | 40 % (board) |
-| Job or kill to the forward request ready | `dgn_acq_regs.o_job` or `o_kill` 40 %, `dgn_acq_in.o_fwd_req_ready` 60 % | 40 % |
+| Kill to the forward request ready | `dgn_acq_regs.o_kill` 40 %, `dgn_acq_in.o_fwd_req_ready` 60 % | 40 % |
 | Job, kill, dwells or search issue to a verification mark | `dgn_acq_regs.o_job` or `o_kill`, dwell register or `dgn_fft.o_search_issued` 40 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
 | Mark room to a verification mark | Mark queue 55 %, `dgn_acq_in.o_verify_mark_valid` 70 % | 30 % |
 | Write block to a verification mark index | `dgn_ring.o_wblock` 40 %, `dgn_acq_in.o_verify_mark_sidx` 60 % | 40 % |
@@ -367,7 +372,7 @@ commit, and its rows from 0cedf69 on include them.
 
 The time base, code memory, front end, event queue, host interface, lock
 unit, loop processor and sample ring were also synthesized on 083af75, the
-RTL before the changes above, for the gate-level runs of section 5.1, each
+RTL before the changes above, for the gate-level runs of section 5.4, each
 in 46 s to 4 min 55 s. The time base, code memory, front end, loop
 processor and sample ring gave the cell counts and slacks of their earlier
 rows, and the lock unit 67,533 cells with 146.6 ps of slack at WC. The
@@ -620,356 +625,160 @@ generic counts do not rank the two designs of the ring.
 
 ## 5 Place and route
 
-`make pnr UNIT=<unit>` takes one unit through the whole flow, from synthesis
-to the final report, in the flow variant `pnr_<unit>`. The unit, its
-sources, its parameters, the settings and the constraints are those of
-`make synth-unit`. After the final report, `syn/pnr_sta.tcl` loads the
-routed design with the parasitics extracted by the flow and writes the
-setup and hold slack at both corners, the number of unrouted signal nets
-and the area. `scripts/pnr_report.py` prints these with the DRC count of
-detailed routing and the peak memory of the flow steps. The summary fails on
-a missing report, key or log line, and the target fails on a negative
-slack at either corner, a DRC violation, an unrouted net or an unconstrained
-endpoint or port. The flow's own final report checks the power grid and
-stops the target before the summary when a shape of it is unconnected.
-Utilization is
-the area of the standard cells and macros over the core area, without fill
-cells. Without `UNIT`, `make pnr` runs the flow on the top.
+`make pnr` lays out the design unit by unit. The default build has
+1,675,047 cells (section 4), far past the 40,000 cells beyond which the
+requirement allows a design to be laid out at reduced sizes or unit by unit,
+and the flow's macro placer found no placement for the FFT engine's banks in
+a run of the whole top. Every unit of `PNR_UNITS` in the Makefile is taken
+in turn through the whole flow, from its own synthesis to the final report,
+with the one `syn/config.mk` and the one `syn/constraint.sdc`. The target
+goes on past a unit that fails, names every failed unit at the end and then
+fails. `make pnr UNIT=<unit>` lays out one unit, and `make pnr-step
+UNIT=<unit> PNR_STEP=<step>` runs it up to `synth`, `floorplan`, `place`,
+`cts` or `grt`, so that a later `make pnr` carries on from its results.
+
+The units are those of the default build in section 1, with the time base's
+1PPS block and the acquisition registers as units of their own. A unit past
+40,000 cells in the default build is laid out at reduced size where its
+build parameters make it smaller, with every parameter it has at its
+smallest legal value (`PNR_PARAMS` in the Makefile, flow variant
+`pnr_<unit>_reduced`). The lock unit, the loop processor and the
+acquisition input are no smaller with their smallest parameters, and the
+correlator lane has none, so they are laid out at full size (flow variant
+`pnr_<unit>`). Their full-size timing is that of `make synth-unit` and
+`make synth`. The sizes are given in the table below.
+
+| Unit | Cells, default build | Layout parameters | Cells laid out |
+|------|---------------------:|-------------------|---------------:|
+| Event queue | 1,937 | Default | 1,937 |
+| Code memory | 1,407 | Default | 1,407 |
+| 1PPS block | 2,821 | Default | 2,821 |
+| Time base | 27,221 | Default | 27,221 |
+| Front end | 33,361 | Default | 33,361 |
+| Acquisition registers | 34,441 | Default | 34,441 |
+| Host interface | 44,582 | `CHANNELS 8 STREAMS 1 SAMPLE_BITS 2 FFT_MAX 1024` | 38,337 |
+| Sample ring | 64,103 | `STREAMS 1 SAMPLE_BITS 2` | 23,179 |
+| Scheduler | 184,122 | `CHANNELS 8 STREAMS 1` | 80,559 |
+| Lock unit | 81,116 | Default (82,032 at `CHANNELS 8`) | 81,116 |
+| Loop processor | 82,760 | Default (91,579 at `CHANNELS 8`) | 82,760 |
+| Correlator lane | 75,601 | Default, no parameter | 75,886 |
+| Acquisition input | 85,175 | Default (85,696 at the smallest sizes) | 86,022 |
+| Detector | 100,909 | `FFT_MAX 1024` | 83,300 |
+| FFT engine | 678,550 | `FFT_MAX 1024` | Not synthesized |
+
+The cells laid out are those of the unit's synthesis in its layout run, and
+those at other parameters come from `make synth-unit UNIT=<unit>
+UNIT_PARAMS="<parameters>"`, both on 4a2ed3a. The counts of the default
+build are those of section 4. The code memory arbiter is not laid out
+(section 5.3).
+
+After the final report, `syn/pnr_sta.tcl` loads the routed design with the
+parasitics extracted by the flow and writes the setup and hold slack at both
+corners, the number of unrouted signal nets and the area.
+`scripts/pnr_report.py` prints these with the unit's parameters, the DRC
+count of detailed routing and the peak memory of the flow steps. The summary
+fails on a missing report, key or log line, and the target fails on a
+negative slack at either corner, a DRC violation, an unrouted net or an
+unconstrained endpoint or port. The flow's own final report checks the power
+grid and stops the target before the summary when a shape of it is
+unconnected. Utilization is the area of the standard cells and macros over
+the core area, without fill cells.
 
 The ports of a unit face other units on the same clock tree, so
 `syn/constraint.sdc` takes their delays from the clock at one of the unit's
 own registers. Before clock tree synthesis this is the ideal edge, and after
-it the port budgets move with the insertion delay of the unit's tree. With
-the clock at the port instead, the insertion delay of the code memory's
-register tree (608 ps at WC, raised to match the macro tree) became a hold
-requirement of every input, and in the first run the hold repair after clock
-tree synthesis stopped at its buffer limit with -272.7 ps left. The event
-queue has 3,587 ports on 1,788 um2 of cells and macros, so at the default
-40 % utilization its die edge holds only 3,040 pin positions. Its first
-two runs were floorplanned at 20 %, and its die is now given directly, as
-described below. The host interface stopped at pin placement at 40 %,
-with 8,267 ports for 6,072 positions, and is floorplanned at 20 % too.
+it the port budgets move with the insertion delay of the unit's tree, so the
+insertion delay does not become a hold requirement of every input.
 
-Units are laid out one at a time where memory allows, the time base with
-`FLOW_JOBS=4`, the event queue and code memory with `FLOW_JOBS=2`, and the
-front end and host interface side by side with `FLOW_JOBS=4` and
-`FLOW_JOBS=6`, and the front end's second run alone with `FLOW_JOBS=6`, on
-a shared machine. The runs with the budgets of section 2.1 were made one at
-a time with `FLOW_JOBS=4`. The table below gives the state of every unit
-that has been started, with the current layouts last.
+### 5.1 Flow settings
 
-| Unit | Cells | State | Make target |
-|------|------:|-------|-------------|
-| Time base | 23,405 | Routed, met at both corners, no DRC violation | `make pnr UNIT=timebase` |
-| Time base with tick latches on their way | 25,724 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 3.8 ps | `make pnr UNIT=timebase` |
-| Event queue | 4,287 | Global routing failed on congestion, missed after two runs | `make pnr UNIT=evq` |
-| Code memory | 1,407 | Globally routed, detailed routing stopped on memory, missed after two runs | `make pnr UNIT=codemem` |
-| Event queue, macro row | 4,287 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 5.2 ps, power grid check failed, missed after three runs | `make pnr UNIT=evq` |
-| Code memory, macro array | 1,407 | Globally routed without overflow, not detail-routed | `make pnr-step UNIT=codemem PNR_STEP=grt` |
-| Front end | 33,705 | Routed with no DRC violation, setup met at both corners, hold missed at BC by 6.6 ps, missed after two runs | `make pnr UNIT=fe` |
-| Host interface | 45,707 | Stopped in detailed placement | `make pnr UNIT=host` |
-| Event queue, unit port budgets and hold margin | 1,937 | Routed with no DRC violation, met at both corners, passed in the second of two runs | `make pnr UNIT=evq FLOW_JOBS=4` |
-| Time base on the RTL of 6e6b768, unit port budgets and hold margin | 27,221 | Routed with no DRC violation, met at both corners, passed | `make pnr UNIT=timebase FLOW_JOBS=4 RTL_ROOT=<rtl of 6e6b768>` |
-| Time base, unit port budgets of 9251371 and hold margin | 27,221 | Routed with no DRC violation, met at both corners, passed | `make pnr UNIT=timebase FLOW_JOBS=4` |
+Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`), because the flow
+repairs hold only up to global routing, with estimated parasitics, and
+routed units missed hold at BC by a few picoseconds when it was repaired to
+zero. Every registered output of a unit must hold its value for 5 % of the
+period after the clock edge (section 2.1), 153 ps on the core clock and
+611 ps on the sample clock, so a unit with many outputs takes thousands of
+hold buffers. One call of the flow's repair left the 1PPS output 489 ps
+short, so `syn/hold_repair.tcl` (the flow's hook after clock tree synthesis)
+calls the hold repair again while hold is below the margin and the repair
+still gains, with the buffer cap raised to the unit's instance count. The
+acquisition registers, whose 3,798 registered outputs need more buffers than
+the flow's own repair allows before it stops with an error, skip that repair
+(`SKIP_CTS_REPAIR_TIMING`) and are repaired by the hook alone.
 
-The event queue and the time base were laid out again with the budgets of
-section 2.1 and with hold repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`
-in `syn/config.mk`). The time base was laid out from the RTL of 6e6b768,
-read through `RTL_ROOT` from a copy of that commit's `rtl` folder, with the
-constraints and flow of 40f0b5b. It was laid out again on 9251371, whose
-constraints deliver its next tick number at 20 % and whose time base RTL
-differs from 6e6b768 only in a package field the unit does not use. Their
-figures are given in the next table, as printed by `scripts/pnr_report.py`. Wall time and peak memory
-were measured with `/usr/bin/time -v` around the make target, on a machine
-shared with other work at a load of 17 to 22 on eight cores (3 to 8 for the run of 9251371). The peak is
-that of the largest process, which was detailed routing in every run.
+The memory of detailed routing grows with its threads, so `make pnr` runs
+the flow on four threads at most unless `FLOW_JOBS` is given. The floorplan
+settings of `syn/config.mk` that differ from the defaults (40 %
+utilization, aspect ratio 1, macros placed by the flow's macro placer with
+2 um halos) are given in the next table with their reasons.
 
-| Figure | Event queue, first run | Event queue, second run | Time base | Time base, next tick number at 20 % |
-|--------|-----------------------:|------------------------:|----------:|----------:|
-| Flow and constraints | c202f3c | 97702ef | 40f0b5b | 9251371 |
-| RTL | c202f3c | 97702ef | 6e6b768 | 9251371 |
-| Die (um) | 218 x 62 | 228.8 x 62 | 93.7 x 93.7 | 93.7 x 93.7 |
-| Setup WNS / TNS at WC (ps) | 29.4 / 0.0 | 21.8 / 0.0 | 151.9 / 0.0 | 151.9 / 0.0 |
-| Setup WNS / TNS at BC (ps) | 180.1 / 0.0 | 176.2 / 0.0 | 449.0 / 0.0 | 419.8 / 0.0 |
-| Hold WNS / TNS at BC (ps) | 9.6 / 0.0 | 3.8 / 0.0 | 9.6 / 0.0 | 9.6 / 0.0 |
-| Hold WNS / TNS at WC (ps) | 102.1 / 0.0 | 102.0 / 0.0 | 90.8 / 0.0 | 90.8 / 0.0 |
-| DRC count | 0 | 0 | 0 | 0 |
-| Unrouted nets | 0 | 0 | 0 | 0 |
-| Unconstrained endpoints and ports | 0 | 0 | 0 | 0 |
-| Power grid check of the final report | Failed (PSM-0069) | Passed | Passed | Passed |
-| Core area (um2) | 12,885.5 | 13,529.9 | 8,387.6 | 8,387.6 |
-| Utilization | 18.0 % | 17.2 % | 45.3 % | 45.3 % |
-| Standard-cell area (um2) | 682.5 | 686.7 | 3,801.6 | 3,801.6 |
-| Macros | 16 (1,634.3 um2) | 16 (1,634.3 um2) | 0 | 0 |
-| Hold buffers, clock tree synthesis and global routing | 31 and 5 | 6 and 5 | 36 and 317 | 36 and 317 |
-| Peak memory (MiB) | 6,193 | 6,374 | 10,072 | 10,113 |
-| Wall time | 42 min 51 s | 19 min 3 s | 1 h 13 min 36 s | 56 min 40 s |
-| Result of the target | Failed | Passed | Passed | Passed |
+| Unit | Setting | Reason |
+|------|---------|--------|
+| Event queue | Die 228.8 x 62 um, its 16 macros in one row with 7 um channels | 3,587 ports, and each macro's pin edge faces a channel with the cells of its slice. The core keeps the row on the M5 strap pitch with a strap pair in the strips east and west of it, which the power grid check needs |
+| Code memory | Die 223 x 364 um, 16 macros in two rows of eight with 6 um channels and a 12 um row of cells between them | At 40 % its core was 368 um a side |
+| Sample ring | Die 280 x 240 um, its 11 macros in two rows of six with 8 um channels | The macro placer left 1.1 um channels between macros that the power grid could not fill |
+| Host interface | 20 % | 8,267 ports at full size, for which the die at 40 % had 6,072 pin positions |
+| Acquisition registers | 20 % | 4,516 ports, 200 more than the positions at 40 %, and about 11,500 hold buffers near the die edge, for which detailed placement at 30 % found no room |
+| Scheduler | 14 % | 13,962 ports at reduced size, against 8,640 positions at 40 % |
+| Lock unit | 30 %, 5 um macro halos | About 7,400 hold buffers at the write data of its 39 macros, for 113 of which detailed placement at 40 % found no site. At 30 % with 2 um halos the macro placer left a 1.1 um channel that the power grid could not fill |
 
-The first run of the event queue routed with no violation and met every
-timing check, with hold at BC 9.6 ps above zero where the runs without the
-margin missed by a few picoseconds. Its worst setup path at WC runs from
-`i_rst_n` to `o_ev_valid`, the reset gate of its output, with 29.4 ps of
-slack on the 10 % between their arrivals. The flow's final report then
-stopped on its power grid check, as in the run on 083af75, because the M1
-rails of the rows between the east end of the macro row and the core edge
-reach no M5 strap. The final report had written the routed database and
-its parasitics but not `6_final.sdc`, so the summary above was taken by
-`syn/pnr_sta.tcl` with the constraints of the fill step, which are the
-same. The target failed on the power grid. On 97cd8b3 the core was widened
-by two strap pitches, which keeps the row's place on the strap pitch and
-puts a strap pair in the east strip. The power grid check of OpenROAD
-(`check_power_grid`) on the floorplan of the new die found no unconnected
-tap or end cell, against 156 on the floorplan of the first run.
+`syn/macro_array.tcl` places the macros of a unit with an array setting at
+the centre of the core, each with its pin edge to the west and the rows
+below the middle mirrored, so that the read data pins face the middle. Every
+slot of the array takes the largest macro of the unit.
 
-The second run, on 97702ef, passed every check of the target, the power
-grid check included. Its worst setup path at WC is again a reset gate, from
-`i_rst_n` to `o_ev_ready`, with 21.8 ps of slack, and its worst hold path at
-BC runs from the one-hot lane register to `o_tick_push_channel`, 3.8 ps
-above zero. Detailed routing took 11 min 3 s, from 2,500 violations after
-the first iteration through 584, 466, 69, 4, 3 and 3 to none.
+### 5.2 Results
 
-The time base passed every check of the target in its first run. Its worst
-setup path at WC runs from the lock unit's tick input `i_tick` (50 %) to the
-marker register, and its worst hold path at BC from a record register to
-`o_rec`, 9.6 ps above zero with the 5 % hold budget of section 2.1. Detailed
-routing took 50 min 57 s, from 11,056 violations after the first iteration
-through 2,113, 1,732, 40, 4 and 4 to none.
+The results of the layouts of this release are given in the table below, as
+printed by `scripts/pnr_report.py` for a unit that reached the final
+report, and otherwise from the flow's report of the last step that
+finished (worst setup slack of both corners, estimated parasitics). The
+runs were made on 4a2ed3a and the flow settings that followed it, several
+units at a time with `FLOW_JOBS=1` to `3` on one eight-core machine of
+24 GiB. The event queue and the 1PPS block were run before the hold repair
+hook and the floorplan settings of the lock unit, scheduler and acquisition
+registers were added, and were not run again. Detailed routing of the
+larger units took 5 to 9 GiB at two or three threads, and at most two of
+them fit beside the other steps, so the runs that stood longest without
+progress were stopped to let the others finish. Those units are listed with
+the figure of their last step.
 
-The first layout of the time base was run with `FLOW_JOBS=3` and the port
-delays taken from the clock at the port, since its run started before the
-change to the register clock described above. Its routed figures are given
-in the next table, as printed by `scripts/pnr_report.py` from the routed
-design and the flow's parasitics. The run took 3 hours 21 minutes on a
-shared machine, of which detailed routing took 2 hours 22 minutes and 7,899
-MiB at its peak. Detailed routing began with 7,958 violations after its
-first iteration and ended with none.
+| Unit | State | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | DRC | Peak memory (MiB) | Wall time |
+|------|-------|-----------------------:|----------------------:|----:|------------------:|----------:|
+| Event queue | Passed | 21.8 / 176.2 | 102.0 / 3.8 | 0 | 6,105 | 35 min |
+| 1PPS block | Passed | 669.3 / 1,130.3 | 71.0 / 11.5 | 0 | 1,477 | 19 min |
+| Time base | Detailed routing not finished | | | | | |
+| Sample ring, reduced | Detailed routing not finished | | | | | |
+| Acquisition registers | Detailed routing not finished | | | | | |
+| Code memory | Stopped in the first iteration of detailed routing, at 70 % with 205 violations after 1 h 40 min and 8.4 GiB on two threads | | | | 8,445 | |
+| Front end | Stopped in detailed routing. After global routing -19.1 ps, from `i_rst_n` to `o_pb_ready` (the reset gate, 10 % between 45 % and 55 %) | -19.1 (global routing) | | | | |
+| Host interface, reduced | Failed in global routing on congestion (GRT-0116) at 20 % utilization | | | | | |
+| Lock unit | Stopped at the start of detailed routing. After global routing 93.8 ps of setup slack | 93.8 (global routing) | | | | |
+| Scheduler, reduced | Stopped in global routing. After clock tree synthesis -203.4 ps (TNS -799.8 ps), from `i_wb` to `o_wb_ready` (15 % between 40 % and 55 %) | -203.4 (clock tree) | | | | |
+| Loop processor | Stopped in global routing. After clock tree synthesis 260.7 ps | 260.7 (clock tree) | | | | |
+| Correlator lane | Stopped in global routing. After clock tree synthesis 19.8 ps | 19.8 (clock tree) | | | | |
+| Acquisition input | Stopped in global routing. After clock tree synthesis -118.8 ps (TNS -235.2 ps), from `i_job` to `o_fwd_req_ready`, on the RTL before the registered job size | -118.8 (clock tree) | | | | |
+| Detector, reduced | Stopped in global routing. After clock tree synthesis 30.0 ps | 30.0 (clock tree) | | | | |
+| FFT engine, reduced | Not run | | | | | |
 
-| Figure | Time base | Front end |
-|--------|----------:|----------:|
-| Setup WNS / TNS at WC (ps) | 395.9 / 0.0 | 277.3 / 0.0 |
-| Setup WNS / TNS at BC (ps) | 502.3 / 0.0 | 459.1 / 0.0 |
-| Hold WNS / TNS at WC (ps) | 42.6 / 0.0 | 65.3 / 0.0 |
-| Hold WNS / TNS at BC (ps) | 7.3 / 0.0 | -6.6 / -25.4 |
-| DRC count | 0 | 0 |
-| Unrouted nets | 0 | 0 |
-| Core area (um2) | 7,427.7 | 11,553.5 |
-| Utilization | 41.7 % | 53.5 % |
-| Standard-cell area (um2) | 3,095.1 | 6,177.9 |
-| Macros | 0 | 0 |
-| Peak memory (MiB) | 7,899 (detailed routing) | 18,891 (detailed routing) |
+So `make pnr` fails on this release. Its plain run from a clean checkout was
+not made: on the build machine it would take far longer than one working
+day, most of it in detailed routing.
 
-The figures of the event queue and the code memory are those of their last
-complete step, because neither run reached the final report. They are given
-in the next table. Slack was timed on the step's database at both corners
-with parasitics estimated from placement, and the flow's own report of the
-step is given where it differs. TNS was zero at both corners and for both
-checks, apart from -6.0 ps of hold at WC on the event queue. Utilization and
-areas are those of the step, without fill cells.
+### 5.3 Parts not laid out
 
-| Figure | Event queue | Code memory |
-|--------|------------:|------------:|
-| Last complete step | Clock tree synthesis | Global routing |
-| Setup WNS at WC (ps) | 144.6 | 949.3 |
-| Setup WNS at BC (ps) | 387.1 | 1,043.0 |
-| Hold WNS at WC (ps) | -4.4 | 40.0 |
-| Hold WNS at BC (ps) | 1.0 | 0.8 |
-| Flow's report, setup WNS at WC (ps) | 145.1 | 908.6 |
-| Flow's report, worst hold (ps) | 0.1 (WC) | -7.6 (BC) |
-| DRC count | No detailed routing | Detailed routing stopped |
-| Core area (um2) | 10,488 | 135,730 |
-| Utilization | 24.9 % | 40.4 % |
-| Standard-cell area (um2) | 981.2 | 708.0 |
-| Macros | 16 `fakeregfile_32x46` (1,634.3 um2) | 16 `fakeram7_2048x39` (54,191.6 um2) |
-| Hold buffers, clock tree synthesis and global routing | 2,021 (global routing failed) | 390 and 166 |
-| Peak memory (MiB) | 710 (global routing) | 10,391 (detailed routing) |
-| Run time of the last run | 27 min 10 s | 1 h 20 min 17 s |
+The gates of the top level between units (control broadcast fork, release
+point, reset gates of the top's handshake outputs), the acquisition
+wrapper's mark queues and record merge, and the code memory arbiter are not
+laid out, and are timed only by `make synth` (section 2.1). The arbiter was
+tried as a unit. Its outputs to the lock unit and the acquisition input are
+formed from its owner register and the code memory's read valid, so the
+same output must be held 173 ps after the edge at BC (5 % and the margin)
+from the register and delivered within 10 % of the period at WC from the
+input, and the hold repair at clock tree synthesis stopped at its buffer
+cap with -39.8 ps left against the margin on `o_lock_rvalid`.
 
-The first run of the event queue stopped at pin placement, and the second,
-at 20 % utilization, in global routing with an overflow of 1,772 after 30
-extra iterations. The overflow lies mostly beside the macros, which the
-macro placer put against the left, right and bottom edges of the die, where
-the pins of the four event inputs (2,840 bits) also sit. That run still used
-the port delays taken from the clock at the port, so 2,021 hold buffers were
-added after clock tree synthesis, with the worst endpoints on the macro
-write data. The code memory reached detailed routing in its second run, with
-820 violations at 80 % of the first iteration after 55 minutes. Its 16
-macros set a core of 368 um a side at 40 % utilization, and detailed routing
-grew to 10,391 MiB for 1,407 cells. The run was stopped there when the
-shared machine had less than 2.5 GiB of memory left, so the timing of the
-routed code memory is not known. The hold violation of -7.6 ps after global
-routing is on a register path into a macro's write data, which the flow does
-not repair again after detailed routing. The settings that these results
-point to, a higher utilization for the code memory and a placement of the
-event queue's macros away from its pins, were tried next in the runs below.
-The table above keeps the figures of the two missed runs, which are still
-the last `make pnr` results of either unit.
-
-`make pnr-step UNIT=<unit> PNR_STEP=<step>` runs the flow of one unit up to
-`synth`, `floorplan`, `place`, `cts` or `grt`, in the same flow variant as
-`make pnr`, so a later `make pnr` carries on from its results. It prints the
-flow's own reports of each step and no summary. Both units were run with it
-to global routing on 22811f5, with `FLOW_JOBS=1` beside other layout work,
-and detailed routing was not started. Each unit now has a die given directly
-in `syn/config.mk`, and `syn/macro_array.tcl` places its macros in an array
-at the centre of the core, each with its pin edge to the west. The flow's
-pin placer then puts the ports beside the cells that use them. The
-floorplans of those runs are given in the table below. From 97cd8b3 the
-event queue's die is 228.8 x 62 um, with a core of 226.8 x 60 um, the
-array origin at (13.3, 22.5) and 5,996 pin positions, for the power grid
-check described at the start of this section.
-
-| Setting | Event queue | Code memory |
-|---------|-------------|-------------|
-| Die (um) | 218 x 62 | 223 x 364 |
-| Core (um) | 216 x 60 | 221 x 362 |
-| Macro array | 1 row of 16, 7 um apart | 2 rows of 8, 6 um apart, 12 um between rows |
-| Array origin (um) | (7.9, 22.5) | (9.2, 9.4) |
-| Macro orientation | R0 | MX in the lower row, R0 in the upper row |
-| Ports on the west / east / south / north edge | 409 / 200 / 1,888 / 1,090 | 417 / 122 / 6 / 3 |
-| Pin positions on the die edge | 5,770 | 12,166 |
-
-The event queue's macros lie in one row across the middle of the die, so
-each pin edge faces a 7 um channel with the cells of its slice above and
-below it. The row is 22 um from the long south and north edges, which hold
-most of the ports, and 8 um from the west and east edges. The code memory's
-core is 41 % smaller than at 40 % utilization. The read data pins take the
-lower 68 um of each macro's pin edge, so the lower row is mirrored to turn
-them towards the row of cells between the two rows. Nearly all of the code
-memory's ports are on the west and east edges. The results are given in the next
-table, as reported by the flow at the end of global routing. The worst slack
-in the flow's report is the worst of both corners. The corner in parentheses
-was found by timing the database of that step at each corner with the
-parasitics estimated from global routing. Run times were measured with
-`/usr/bin/time` while other work loaded the machine.
-
-| Figure | Event queue | Code memory |
-|--------|------------:|------------:|
-| Global routing overflow | 0 (2 extra iterations) | 0 |
-| Global routing wirelength (um) | 99,332 | 119,914 |
-| Worst setup slack (ps) | 202.3 (WC) | 804.0 (WC) |
-| Worst hold slack (ps) | 6.5 (BC) | 1.8 (BC) |
-| Setup and hold TNS (ps) | 0.0 | 0.0 |
-| Hold buffers, clock tree synthesis and global routing | 10 and 3 | 406 and 0 |
-| Core area (um2) | 12,885.5 | 79,946.2 |
-| Utilization | 19.7 % | 69.0 % |
-| Peak memory (MiB) | 683 (global routing) | 1,047 (global routing) |
-| Run time, synthesis to global routing | 37 min 39 s | 17 min 1 s |
-
-A second arrangement of the event queue, two rows of eight macros 10 um
-apart both ways on a 142 x 92 um die, also routed without overflow after two
-extra iterations, with 224.2 ps of setup and 1.3 ps of hold slack in the
-flow's report. It was run with `make pnr-step UNIT=evq PNR_STEP=grt
-PNR_VARIANT=pnr_evq_grid` and `DGN_DIE_AREA.dgn_evq`, `DGN_CORE_AREA.dgn_evq`
-and `DGN_MACRO_ARRAY.dgn_evq` set on the command line. The row was kept,
-with less setup slack but more hold slack than the two rows. Both cores are
-20 % to 23 % larger than the 10,488 um2 of the failed run at 20 %
-utilization, so the runs do not separate the effect of the macro positions
-from that of the die size. The memory of detailed routing on the smaller
-code memory core has not been measured, and neither unit has DRC or slack
-figures after detailed routing.
-
-The event queue with its macro row was run through the whole flow on
-083af75 with `make pnr UNIT=evq FLOW_JOBS=2`, in 48 minutes 48 seconds at a
-peak of 6,016 MiB in detailed routing. Detailed routing ended with no
-violation and no unrouted net. The flow's final report then stopped on its
-power grid check, because the M1 rails of the rows between the last macro
-and the east edge of the core (x from 212.2 um to 217.0 um) reach no
-strap. The slack summary was therefore taken by `syn/pnr_sta.tcl` from the
-routed database with the constraints of the fill step, which are those of
-the final step, and the extracted parasitics. It gives the figures below.
-The event queue is listed as missed after three runs. Its RTL has since
-gained the two tick push outputs, which were not laid out in that run.
-The layouts with the unit port budgets at the start of this section give
-the current figures.
-
-| Figure | Event queue, routed |
-|--------|--------------------:|
-| Setup WNS / TNS at WC (ps) | 147.5 / 0.0 |
-| Setup WNS / TNS at BC (ps) | 405.9 / 0.0 |
-| Hold WNS / TNS at WC (ps) | 94.4 / 0.0 |
-| Hold WNS / TNS at BC (ps) | -5.2 / -5.2 |
-| DRC count | 0 |
-| Unrouted nets | 0 |
-| Core area (um2) | 12,885.5 |
-| Utilization | 19.1 % |
-| Standard-cell area (um2) | 824.7 |
-| Macros | 16 (1,634.3 um2) |
-| Peak memory (MiB) | 6,016 (detailed routing) |
-
-The time base was laid out again on b4e7bc6, with the bit per channel for
-a tick latch on its way and the register clock of the port constraints,
-with `make pnr UNIT=timebase FLOW_JOBS=3` on three cores of a shared
-machine. The run took 1 hour 22 minutes at a peak of 8,880 MiB in detailed
-routing and ended with no DRC violation and no unrouted net. Setup is met
-at both corners (258.3 ps at WC, 448.2 ps at BC) and hold at WC (91.1 ps),
-but hold at BC fails by 3.8 ps (-53.8 ps in all), so the target failed.
-Like the front end and the event queue, the time base misses hold at BC by
-a few picoseconds after detailed routing, where the flow no longer repairs
-hold. That run repaired hold to zero, and the time base RTL gained the
-stream-start rule of tick sets on e808a13, after it.
-
-| Figure | Time base, routed on b4e7bc6 |
-|--------|-----------------------------:|
-| Setup WNS / TNS at WC (ps) | 258.3 / 0.0 |
-| Setup WNS / TNS at BC (ps) | 448.2 / 0.0 |
-| Hold WNS / TNS at WC (ps) | 91.1 / 0.0 |
-| Hold WNS / TNS at BC (ps) | -3.8 / -53.8 |
-| DRC count | 0 |
-| Unrouted nets | 0 |
-| Core area (um2) | 7,866.8 |
-| Utilization | 45.1 % |
-| Standard-cell area (um2) | 3,551.8 |
-| Macros | 0 |
-| Peak memory (MiB) | 8,880 (detailed routing) |
-
-The front end was first run on 995d58f. After clock tree synthesis the flow
-reported 300.1 ps of setup slack and no negative slack, with a minimum
-period of 2,754.9 ps for `core_clk` and 11,011.1 ps for `sample_clk`. Global
-routing took 53 minutes and 1,440 MiB, and its timing repair added 677 hold
-buffers in all and ended with no setup violation, with 274.7 ps of worst
-slack in the flow's report. That run was stopped during the first iteration
-of detailed routing. The second run, on 150a75c with the same front-end RTL,
-gave the same figures up to global routing and then routed in 2 hours 29
-minutes at a peak of 18,891 MiB, from 13,544 violations after the first
-iteration through 2,392, 1,644 and 36 to none. The whole run took 4 hours 8
-minutes on a loaded machine. Setup is met at both corners and hold at WC,
-but hold at BC fails by 6.6 ps (-25.4 ps in all) on registered outputs to
-the unit's ports (`o_index`, `o_instant_count`, `o_rf_core_up`,
-`o_rf_index`). Their hold requirement is the port budget of section 2, 5 %
-of the clock period after the edge (153 ps on `core_clk` and 611 ps on
-`sample_clk`), and the flow repairs hold only up to global routing, with
-estimated parasitics and no margin. The front end is listed as missed after
-two runs with these figures, which repaired hold to zero. It was not laid
-out again with the hold margin, because its detailed routing needs about 19
-GB of the shared 24 GiB machine and could not run beside the other layouts.
-The host interface was run on 619dd14, before the fix of its record writer.
-Global placement at 20 % took 55 minutes and 1,261 MiB, and the run was
-stopped in detailed placement.
-
-The units below were not placed and routed. Their cell counts and slack
-come from synthesis (section 4).
-
-| Unit | Cells | Slack WC (ps) | Reason |
-|------|------:|--------------:|--------|
-| FFT engine, both pipelines | 678,550 | 335.2 | Too large for the 24 GiB build machine |
-| Scheduler | 151,692 | 324.0 | Too large for the 24 GiB build machine |
-| Detector | 100,909 | 310.5 | Too large for the 24 GiB build machine |
-| Acquisition input | 85,544 | 215.2 | Too large for the 24 GiB build machine |
-| Sample ring | 64,103 | 439.5 | Too large for the 24 GiB build machine |
-| Whole default build (`dgn_top`) | 1,675,047 | 698.0 | Too large for the 24 GiB build machine |
-| Loop processor | 83,396 | 559.0 | Not yet run, must run alone |
-| Correlator lane | 75,601 | 401.9 | Not yet run, must run alone |
-| Lock unit | 71,162 | 125.9 | Not yet run, must run alone |
-| Host interface | 45,552 | 369.5 | Stopped in detailed placement |
-
-Detailed routing of the front end's 33,705 cells took 18,891 MiB at its
-peak, against 7,899 MiB for the time base's 23,405, so the units past about
-40,000 cells are not expected to fit a 24 GiB machine with the flow's
-settings here, and they are timed by synthesis only. The correlator lane,
-lock unit and loop processor have not been tried.
-
-### 5.1 Gate-level simulation
+### 5.4 Gate-level simulation
 
 The netlists of the flow are simulated without delays, so these runs check
 function, not timing. No gate-level target builds a netlist. Each takes its
@@ -984,7 +793,7 @@ the default build's. After reset it checks at every falling clock edge that
 the unit's handshake outputs are known, and that the data of a valid output
 is known.
 
-#### 5.1.1 Unit netlists
+#### 5.4.1 Unit netlists
 
 `make gate-units` runs the unit tests of the units laid out by `make pnr` on
 the synthesized netlist of `make synth-unit UNIT=<unit>` (`1_2_yosys.v`),
@@ -1001,7 +810,7 @@ counts that the time base tests print leave out the checks of the wrapper,
 because Icarus Verilog 13 loses some increments of the shared counter, but
 every failed check is printed and fails the test. The code memory and front
 end testbenches are not read by Icarus, so they run in Verilator with the
-cell models of `make gate-top` (section 5.1.3). Their flops start from the
+cell models of `make gate-top` (section 5.4.3). Their flops start from the
 random initial state of the unit tests, so these runs check the function of
 the netlist but not its start from unknown values.
 
@@ -1041,7 +850,7 @@ latches on their way and the test `stop_in_flight`, which the runs on
 | Code memory | `lfsr`, `memory`, `wrap`, `save_restore` | Verilator | Pass, all four |
 | Front end | `playback`, `rf`, `reset_pairs`, `blank`, `hist`, `strobes` | Verilator | Pass, all six |
 
-#### 5.1.2 Whole design from unknown state
+#### 5.4.2 Whole design from unknown state
 
 `make gate-reset` runs the netlist of `make synth` in Icarus, for the build
 given by `FLOW_PARAMS` (`tb_top_gate`). Every flop and macro word starts
@@ -1076,7 +885,7 @@ can hold this netlist on a machine of its own has not been tried.
 In its place `make gate-reset-host` runs the synthesized host interface
 netlist alone in Icarus (`tb_host_reset`), with every flop and macro word
 unknown and the core reset asserted for 64 clocks. Every input is held at
-zero. The wrapper of section 5.1.1 checks the handshake outputs and `o_irq`
+zero. The wrapper of section 5.4.1 checks the handshake outputs and `o_irq`
 at every falling edge after reset, the ports that the specification closes
 must be low during the reset, and after 2,000 clocks an AXI4-Lite read of
 `REG_ID` must return `ID_VALUE` with OKAY. It passed on 083af75 in 24 s. With
@@ -1085,7 +894,7 @@ unknown handshake outputs, as it must. The 1PPS output, the valid and ready
 outputs of the other units and the PARAMS register are not checked by this
 run.
 
-#### 5.1.3 Netlists in the top level
+#### 5.4.3 Netlists in the top level
 
 `make gate-top` builds the default build in Verilator with the netlists of
 the time base, event queue, code memory, front end and host interface in
@@ -1132,7 +941,6 @@ so they have no netlist of their own.
 The macro Liberty files give times in nanoseconds while the standard cells
 use picoseconds. The flow reads the same macro Liberty file once per corner,
 which it reports as a duplicate library. Designs past 40,000 cells take
-hours to place and route, so the flow is run on single units with
-`make synth-unit`, or on the top with reduced parameters through
-`FLOW_PARAMS`. Slack before placement has no wire load and no buffering, so
+hours to place and route, so `make pnr` lays the design out unit by
+unit (section 5). Slack before placement has no wire load and no buffering, so
 it is optimistic for short nets and pessimistic for nets of high fanout.
