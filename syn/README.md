@@ -718,7 +718,7 @@ utilization, aspect ratio 1, macros placed by the flow's macro placer with
 | Code memory | Die 223 x 364 um, 16 macros in two rows of eight with 6 um channels and a 12 um row of cells between them | At 40 % its core was 368 um a side |
 | Sample ring | Die 280 x 240 um, its 11 macros in two rows of six with 8 um channels | The macro placer left 1.1 um channels between macros that the power grid could not fill |
 | Host interface | 20 % | 8,267 ports at full size, for which the die at 40 % had 6,072 pin positions |
-| Acquisition registers | 20 % | 4,516 ports, 200 more than the positions at 40 %, and about 11,500 hold buffers near the die edge, for which detailed placement at 30 % found no room |
+| Acquisition registers | 20 % | 4,516 ports, 200 more than the positions at 40 %. At 30 % the hold repair placed about 2,200 buffers near the die edge, for which detailed placement found no room. At 20 % it adds about 11,500 |
 | Scheduler | 14 % | 13,962 ports at reduced size, against 8,640 positions at 40 % |
 | Lock unit | 30 %, 5 um macro halos | About 7,400 hold buffers at the write data of its 39 macros, for 113 of which detailed placement at 40 % found no site. At 30 % with 2 um halos the macro placer left a 1.1 um channel that the power grid could not fill |
 
