@@ -410,11 +410,13 @@ also named in `dv/known_issues.txt`.
   section 5), and of its 15 units only the event queue (21.8 ps of setup
   slack at WC, 3.8 ps of hold slack at BC) and the 1PPS block (669.3 ps and
   11.5 ps) were routed with every check met in this release's runs. The
-  time base, the sample ring and the acquisition registers had not finished
-  detailed routing, and the code memory, front end and lock unit were
+  time base had not finished detailed routing. Detailed routing of the
+  sample ring and the acquisition registers was stopped by the kernel for
+  lack of memory at 14 GiB on two threads, within the first fifth of its
+  first iteration, and the code memory, front end and lock unit were
   stopped in or before it, because detailed routing takes 5 to 9 GiB at two
-  threads and the 24 GiB build machine held at most two such runs beside
-  the others. The host interface at reduced size failed global routing on
+  threads for the smaller units and the 24 GiB build machine held at most
+  two such runs beside the others. The host interface at reduced size failed global routing on
   congestion at 20 % utilization. The scheduler at reduced size misses
   setup after clock tree synthesis by 203.4 ps on its port-to-port path from
   `i_wb` to `o_wb_ready` (15 % of the period), and the front end after

@@ -737,9 +737,10 @@ runs were made on 4a2ed3a and the flow settings that followed it, several
 units at a time with `FLOW_JOBS=1` to `3` on one eight-core machine of
 24 GiB. The event queue and the 1PPS block were run before the hold repair
 hook and the floorplan settings of the lock unit, scheduler and acquisition
-registers were added, and were not run again. Detailed routing of the
-larger units took 5 to 9 GiB at two or three threads, and at most two of
-them fit beside the other steps, so the runs that stood longest without
+registers were added, and were not run again. Detailed routing took 5 to 9 GiB at two or three threads for the smaller
+units and grew past 11 GiB within the first fifth of its first iteration
+for the sample ring and the acquisition registers, and at most two such
+runs fit beside the other steps, so the runs that stood longest without
 progress were stopped to let the others finish. Those units are listed with
 the figure of their last step.
 
@@ -748,8 +749,8 @@ the figure of their last step.
 | Event queue | Passed | 21.8 / 176.2 | 102.0 / 3.8 | 0 | 6,105 | 35 min |
 | 1PPS block | Passed | 669.3 / 1,130.3 | 71.0 / 11.5 | 0 | 1,477 | 19 min |
 | Time base | Detailed routing not finished | | | | | |
-| Sample ring, reduced | Detailed routing not finished | | | | | |
-| Acquisition registers | Detailed routing not finished | | | | | |
+| Sample ring, reduced | Detailed routing stopped by the kernel for lack of memory at 14.0 GiB on two threads, at 20 % of its first iteration | | | | 14,028 | |
+| Acquisition registers | Detailed routing stopped by the kernel for lack of memory at 14.3 GiB on two threads, at 20 % of its first iteration | | | | 14,322 | |
 | Code memory | Stopped in the first iteration of detailed routing, at 70 % with 205 violations after 1 h 40 min and 8.4 GiB on two threads | | | | 8,445 | |
 | Front end | Stopped in detailed routing. After global routing -19.1 ps, from `i_rst_n` to `o_pb_ready` (the reset gate, 10 % between 45 % and 55 %) | -19.1 (global routing) | | | | |
 | Host interface, reduced | Failed in global routing on congestion (GRT-0116) at 20 % utilization | | | | | |
