@@ -101,21 +101,12 @@ mutant rows below), each as a timed step. Its budget is 90 minutes with the
 whole script pinned to two cores (`taskset -c 0,1 bash .ci/run` on a clean
 clone with an empty `HOME`), and it aims at 30 minutes on eight cores.
 
-`.ci/run` was timed on a clean clone of f6766c4 with an empty `HOME`,
+`.ci/run` was timed on a clean clone of 7846159 with an empty `HOME`,
 pinned to cores 0 and 1 (`taskset -c 0,1`) of the eight-core development
-machine while a layout, syntheses and a second `make test` ran on the other
-six. It passed in 6,324 s (105 minutes), over the 90-minute budget:
-`make lint` 37 s, `make test` 5,410 s (378 passed, and `model_accuracy_dll`
-failed as listed), `make coverage` 8 s, `make elab` 18 s, `make formal-ci`
-79 s and `make mutants-ci` 767 s (117 rows killed and 5 waived or proved
-equivalent). Its `make test` took 6,908 s of processor time for the 52 unit
-models, 716 s for the three top-level models, 336 s for the unit tests and
-2,741 s for the top-level tests. Of the unit models, the 16-channel lock
-unit model took 5,455 s of processor time and 5,147 s of wall time, because
-GCC at -O2 works superlinearly on its testbench coroutine. From d64b450 that
-model is compiled at -O0, which builds it in 66 s with its test still under
-a second (`make test T=lock_held_full`). `.ci/run` has not yet been timed
-on d64b450 or a later commit.
+machine while layouts ran on the other six. It passed in 5,328 s (88.8
+minutes): `make lint` 40 s, `make test` 3,942 s (378 passed, and
+`model_accuracy_dll` failed as listed), `make coverage` 15 s, `make elab`
+32 s, `make formal-ci` 132 s and `make mutants-ci` 1,162 s.
 
 ### Coverage in CI
 
@@ -289,7 +280,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 72.5 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the event queue has 21.8 ps of setup slack at WC and 3.8 ps of hold slack at BC and the 1PPS block 669.3 ps and 11.5 ps, with no DRC violation; the time base passed on 9251371 (151.9 ps and 9.6 ps). The scheduler at reduced size misses setup by 203.4 ps after clock tree synthesis and the front end by 19.1 ps after global routing, and the other units have no routed figure (known issues) | `make synth-unit UNIT=<unit>`, `make pnr UNIT=<unit>`, tables in `syn/README.md` section 5 |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the event queue has 21.8 ps of setup slack at WC and 3.8 ps of hold slack at BC the 1PPS block 669.3 ps and 11.5 ps and the time base 151.9 ps and 9.6 ps, with no DRC violation. The scheduler at reduced size misses setup by 203.4 ps after clock tree synthesis and the front end by 19.1 ps after global routing, and the other units have no routed figure (known issues) | `make synth-unit UNIT=<unit>`, `make pnr UNIT=<unit>`, tables in `syn/README.md` section 5 |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.6% of lines and 96.6% of branches, whole RTL 99.5% of lines and 98.7% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` of `.ci/run` on f6766c4 | `make test` then `make coverage`, per-unit table in the coverage document |
 
@@ -408,9 +399,9 @@ also named in `dv/known_issues.txt`.
   searches was made.
 - `make pnr` fails. It lays the design out unit by unit (`syn/README.md`
   section 5), and of its 15 units only the event queue (21.8 ps of setup
-  slack at WC, 3.8 ps of hold slack at BC) and the 1PPS block (669.3 ps and
-  11.5 ps) were routed with every check met in this release's runs. The
-  time base had not finished detailed routing. Detailed routing of the
+  slack at WC, 3.8 ps of hold slack at BC), the 1PPS block (669.3 ps and
+  11.5 ps) and the time base (151.9 ps and 9.6 ps) were routed with every
+  check met in this release's runs. Detailed routing of the
   sample ring and the acquisition registers was stopped by the kernel for
   lack of memory at 14 GiB on two threads, within the first fifth of its
   first iteration, and the code memory, front end and lock unit were
@@ -432,9 +423,9 @@ also named in `dv/known_issues.txt`.
   missing against the 20 ps margin, because one output must both be held
   5 % after the edge from its owner register and pass the code memory's read
   valid within 10 % of the period. The time base layout of 9251371 passed
-  every check and `make gate-timebase GATE_ROUTED=required` on it. The
-  routed event queue netlist was not simulated, and `make gate-top` was not
-  run on this release.
+  `make gate-timebase GATE_ROUTED=required`, which was not run on this
+  release's layout. The routed event queue netlist was not simulated, and
+  `make gate-top` was not run on this release.
 - The assembled design is not laid out whole, so no path between units is
   timed after placement. The unit port budgets (`syn/README.md` section
   2.1) make every path between two units, and every chain of port-to-port

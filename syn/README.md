@@ -748,7 +748,7 @@ the figure of their last step.
 |------|-------|-----------------------:|----------------------:|----:|------------------:|----------:|
 | Event queue | Passed | 21.8 / 176.2 | 102.0 / 3.8 | 0 | 6,105 | 35 min |
 | 1PPS block | Passed | 669.3 / 1,130.3 | 71.0 / 11.5 | 0 | 1,477 | 19 min |
-| Time base | Detailed routing not finished | | | | | |
+| Time base | Passed | 151.9 / 419.8 | 90.8 / 9.6 | 0 | 9,348 | 5 h 58 min, on a loaded machine |
 | Sample ring, reduced | Detailed routing stopped by the kernel for lack of memory at 14.0 GiB on two threads, at 20 % of its first iteration | | | | 14,028 | |
 | Acquisition registers | Detailed routing stopped by the kernel for lack of memory at 14.3 GiB on two threads, at 20 % of its first iteration | | | | 14,322 | |
 | Code memory | Stopped in the first iteration of detailed routing, at 70 % with 205 violations after 1 h 40 min and 8.4 GiB on two threads | | | | 8,445 | |
