@@ -329,10 +329,9 @@ within its standard error.
 Each line gives an issue and its reason. Tests that are expected to fail are
 also named in `dv/known_issues.txt`.
 
-- `.ci/run` took 105 minutes pinned to two cores on f6766c4, over its
-  90-minute budget, because the 16-channel lock unit model took 5,147 s to
-  compile at -O2 (see Running). That model is compiled at -O0 from d64b450,
-  and the whole script has not been timed again since.
+- `.ci/run` takes 88.8 minutes pinned to two cores (7846159, see Running),
+  within its 90-minute budget by 1.2 minutes and three times its 30-minute
+  aim on eight cores, which was not measured.
 - The tests of the sync correction applied once (`top_sync_once_*`) hold the
   loops still in stage 0, so the group alignment after a correction in
   stages 2 and 3 is not run with them, and they pause playback at every
