@@ -280,7 +280,7 @@ requirement's targets are given beside them unchanged.
 | Loop processor rate | one dump every 128 clocks | 72.5 clocks per dump | `make test T=loop_throughput` |
 | Lock unit during secondary searches | (no stated figure) | dumps of other channels out within 58 clocks while four channels search | `make test T=lock_search_load` |
 | C/N0 estimate | (no stated figure) | within 0.022 dB of a double-precision M2M4 on the same prompts, 25 to 50 dB-Hz | `make test T=lock_cn0` |
-| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the event queue has 21.8 ps of setup slack at WC and 3.8 ps of hold slack at BC the 1PPS block 669.3 ps and 11.5 ps and the time base 151.9 ps and 9.6 ps, with no DRC violation. The scheduler at reduced size misses setup by 203.4 ps after clock tree synthesis and the front end by 19.1 ps after global routing, and the other units have no routed figure (known issues) | `make synth-unit UNIT=<unit>`, `make pnr UNIT=<unit>`, tables in `syn/README.md` section 5 |
+| Core clock, tracking units | 327.36 MHz on ASAP7 | every tracking unit meets 3,055 ps before placement at both corners with the unit port budgets, which sum to one period along every chain of port-to-port paths; worst slack 111.6 ps (event queue on 40f0b5b, `i_ev_ready` into its FIFO). The scheduler, the lock unit, the loop processor, the front end and the time base were synthesized again with the budgets of 9251371 and meet both corners (scheduler 252.9 ps at WC, lock unit 569.1 ps, loop processor 559.0 ps, front end 510.4 ps, time base 504.8 ps). Placed and routed with the unit port budgets and a 20 ps hold margin, the event queue has 21.8 ps of setup slack at WC and 3.8 ps of hold slack at BC, the 1PPS block 669.3 ps and 11.5 ps, and the time base 151.9 ps and 9.6 ps, each with no DRC violation. The scheduler at reduced size misses setup by 203.4 ps after clock tree synthesis and the front end by 19.1 ps after global routing, and the other units have no routed figure (known issues) | `make synth-unit UNIT=<unit>`, `make pnr UNIT=<unit>`, tables in `syn/README.md` section 5 |
 | Core clock, acquisition units and whole design | 327.36 MHz on ASAP7 | with the unit port budgets the acquisition input (153.6 ps at WC) and the detector (264.4 ps) meet 3,055 ps before placement at both corners (40f0b5b); the FFT engine (678,550 cells, 335.2 ps on fe14fef) was timed only with the earlier 40 % budgets. The whole default build, 1,675,047 cells, meets it with 698.0 ps at WC and 1,618.4 ps at BC, timed from the unit netlists before placement on 1333d62 | `make synth-unit UNIT=<unit>` and `make synth`, table in `syn/README.md` |
 | Code and functional coverage | 90% of the lines and branches of every unit, every cover point of the test plan | lowest unit: loop 98.6% of lines and 96.6% of branches, whole RTL 99.5% of lines and 98.7% of branches; 144 of 145 cover points hit, one waived with its reason; from the instrumented `make test` of `.ci/run` on f6766c4 | `make test` then `make coverage`, per-unit table in the coverage document |
 
@@ -330,8 +330,8 @@ Each line gives an issue and its reason. Tests that are expected to fail are
 also named in `dv/known_issues.txt`.
 
 - `.ci/run` takes 88.8 minutes pinned to two cores (7846159, see Running),
-  within its 90-minute budget by 1.2 minutes and three times its 30-minute
-  aim on eight cores, which was not measured.
+  within its 90-minute budget by 1.2 minutes. Its 30-minute aim on eight
+  cores was not measured.
 - The tests of the sync correction applied once (`top_sync_once_*`) hold the
   loops still in stage 0, so the group alignment after a correction in
   stages 2 and 3 is not run with them, and they pause playback at every
@@ -406,8 +406,8 @@ also named in `dv/known_issues.txt`.
   first iteration, and the code memory, front end and lock unit were
   stopped in or before it, because detailed routing takes 5 to 9 GiB at two
   threads for the smaller units and the 24 GiB build machine held at most
-  two such runs beside the others. The host interface at reduced size failed global routing on
-  congestion at 20 % utilization. The scheduler at reduced size misses
+  two such runs beside the others. The host interface at reduced size
+  failed global routing on congestion at 20 % utilization. The scheduler at reduced size misses
   setup after clock tree synthesis by 203.4 ps on its port-to-port path from
   `i_wb` to `o_wb_ready` (15 % of the period), and the front end after
   global routing by 19.1 ps on the reset gate of `o_pb_ready` (10 %). The
