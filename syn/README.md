@@ -190,7 +190,7 @@ setup at both corners, and the delays of the first two in the table are
 from that run. The acquisition input's job size reaches its forward request
 ready through a register, so `i_job` is out of that cone. The row of
 `o_fwd_req_ready` is from `make synth-ports UNIT=acq_in` and `make
-synth-unit UNIT=acq_in` on the RTL of this change, which meets setup at
+synth-unit UNIT=acq_in` on the RTL of 696757c, which meets setup at
 both corners with 153.6 ps at WC (`i_verify_mark_room` to
 `o_verify_mark_valid`).
 
@@ -669,7 +669,9 @@ correlator lane has none, so they are laid out at full size (flow variant
 The cells laid out are those of the unit's synthesis in its layout run, and
 those at other parameters come from `make synth-unit UNIT=<unit>
 UNIT_PARAMS="<parameters>"`, both on 4a2ed3a. The counts of the default
-build are those of section 4. The code memory arbiter is not laid out
+build are those of section 4, apart from the host interface and the
+acquisition registers, which are from `make synth-unit` on 4a2ed3a. The
+code memory arbiter is not laid out
 (section 5.3).
 
 After the final report, `syn/pnr_sta.tcl` loads the routed design with the
